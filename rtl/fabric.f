@@ -1,0 +1,3 @@
+-f rtl/element.f
+rtl/ucs_fabric_board.v
+rtl/ucs_fabric16.v
