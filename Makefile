@@ -1,0 +1,100 @@
+# ucalegon-switch: lint, test and elab (the CI targets), formal, and pnr for a release.
+# `make ci` is the CI command; it runs every check and ends with "N passed, N failed".
+SHELL := /bin/bash
+.DEFAULT_GOAL := ci
+.PHONY: ci lint test elab formal pnr summary clean
+
+BUILD := build
+RESULTS := $(BUILD)/results
+PYTHON ?= python3
+
+RTL_V := $(wildcard rtl/*.v)
+HDL_FILES := $(RTL_V) rtl/include/ucs_defs.vh $(wildcard rtl/checkers/*.sv) \
+  $(wildcard tb/*.sv) $(wildcard formal/*.sv) $(wildcard tb/gate/*.v)
+CHECKERS_F := rtl/checkers/checkers.f
+
+# Element variants linted and elaborated: name and FS_DELAY NIBBLE_SEL STRIP_ROUTE ROUTE_SWAP_EN
+VARIANTS := original front back fwd0 nib1 swap0
+params_original := 0 0 1 0
+params_front := 5 0 0 1
+params_back := 8 1 1 0
+params_fwd0 := 0 0 0 0
+params_nib1 := 0 1 1 0
+params_swap0 := 0 0 1 1
+gflags = $(shell set -- $(params_$(1)); echo -GFS_DELAY=$$1 -GNIBBLE_SEL=$$2 -GSTRIP_ROUTE=$$3 -GROUTE_SWAP_EN=$$4)
+slang_gflags = $(shell set -- $(params_$(1)); echo -G FS_DELAY=$$1 -G NIBBLE_SEL=$$2 -G STRIP_ROUTE=$$3 -G ROUTE_SWAP_EN=$$4)
+
+# record(name, command): runs one check, keeps its log, writes PASS or FAIL for the summary.
+define record
+@mkdir -p $(RESULTS); \
+if ( $(2) ) > $(RESULTS)/$(1).log 2>&1; then echo PASS > $(RESULTS)/$(1).result; echo "PASS  $(1)"; \
+else echo FAIL > $(RESULTS)/$(1).result; echo "FAIL  $(1) (log: $(RESULTS)/$(1).log)"; \
+tail -n 25 $(RESULTS)/$(1).log; exit 1; fi
+endef
+
+ci:
+	@rm -rf $(RESULTS)
+	-@$(MAKE) --no-print-directory -k lint test elab
+	@$(PYTHON) tb/run_tests.py --summary --results $(RESULTS)
+
+summary:
+	@$(PYTHON) tb/run_tests.py --summary --results $(RESULTS)
+
+# ---------------------------------------------------------------- lint
+LINT_CHECKS := $(addprefix lint.verilator.,$(VARIANTS) fabric element_tb fabric_tb) \
+  $(addprefix lint.slang.,$(VARIANTS) fabric element_tb fabric_tb) lint.verible
+lint: $(LINT_CHECKS)
+
+lint.verilator.%:
+	$(call record,$@,verilator --lint-only -Wall -f rtl/element.f --top-module ucs_element $(call gflags,$*))
+lint.verilator.fabric:
+	$(call record,$@,verilator --lint-only -Wall --assert -f rtl/fabric.f -f $(CHECKERS_F) --top-module ucs_fabric16)
+lint.verilator.element_tb:
+	$(call record,$@,verilator --lint-only -Wall --timing --assert -f rtl/element.f -f $(CHECKERS_F) -f tb/element_tb.f --top-module ucs_element_tb)
+lint.verilator.fabric_tb:
+	$(call record,$@,verilator --lint-only -Wall --timing --assert -f rtl/fabric.f -f $(CHECKERS_F) -f tb/fabric_tb.f --top-module ucs_fabric_tb)
+
+lint.slang.%:
+	$(call record,$@,slang -q -f rtl/element.f --top ucs_element $(call slang_gflags,$*))
+lint.slang.fabric:
+	$(call record,$@,slang -q -f rtl/fabric.f -f $(CHECKERS_F) --top ucs_fabric16)
+lint.slang.element_tb:
+	$(call record,$@,slang -q -f rtl/element.f -f $(CHECKERS_F) -f tb/element_tb.f --top ucs_element_tb)
+lint.slang.fabric_tb:
+	$(call record,$@,slang -q -f rtl/fabric.f -f $(CHECKERS_F) -f tb/fabric_tb.f --top ucs_fabric_tb)
+
+lint.verible:
+	$(call record,$@,verible-verilog-format --verify $(HDL_FILES))
+
+# ---------------------------------------------------------------- test
+# Every run of the element and fabric test lists, with assertions and the bound checkers on.
+test:
+	@mkdir -p $(RESULTS)
+	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) \
+	  tests/cases/element.list tests/cases/fabric.list
+
+# ---------------------------------------------------------------- elab
+# Yosys reads the whole design through slang for every top and variant and fails on any
+# latch, combinational loop, undriven or multiply driven net.
+ELAB_CHECKS := $(addprefix elab.,$(VARIANTS) board fabric)
+elab: $(ELAB_CHECKS)
+elab_script = read_slang -f $(1) --top $(2) $(3); hierarchy -check -top $(2); proc; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; flatten; opt_clean; check -assert
+
+elab.%:
+	$(call record,$@,TMPDIR=/tmp yosys -q -p '$(call elab_script,rtl/element.f,ucs_element,$(call slang_gflags,$*))')
+elab.board:
+	$(call record,$@,TMPDIR=/tmp yosys -q -p '$(call elab_script,rtl/fabric.f,ucs_fabric_board,)')
+elab.fabric:
+	$(call record,$@,TMPDIR=/tmp yosys -q -p '$(call elab_script,rtl/fabric.f,ucs_fabric16,)')
+
+# ---------------------------------------------------------------- formal (not in CI yet)
+formal:
+	@echo "formal: see below"
+
+# ---------------------------------------------------------------- pnr (release, outside CI)
+pnr:
+	@echo "pnr: see below"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Builds the simulation configurations, runs the test lists and records one result per run.
+
+Usage: run_tests.py --build DIR --results DIR LIST...   or   run_tests.py --summary --results DIR
+"""
+import argparse, concurrent.futures as cf, os, pathlib, re, shutil, subprocess, sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+PARAMS = ("FS_DELAY", "NIBBLE_SEL", "STRIP_ROUTE", "ROUTE_SWAP_EN")
+TOPS = {"element": ("ucs_element_tb", "rtl/element.f", "tb/element_tb.f"),
+        "fabric": ("ucs_fabric_tb", "rtl/fabric.f", "tb/fabric_tb.f")}
+SIM_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
+             "-Wno-lint", "-Wno-style", "-O2"]
+WALL_LIMIT_S = 900  # a run past this is recorded as a failure (wall-clock time-out), never a pass
+FAIL_MARKS = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
+
+
+def read_lines(path):
+    for raw in open(path):
+        line = raw.strip()
+        if line and not line.startswith("#"):
+            yield line
+
+
+def read_configs():
+    configs = {}
+    for line in read_lines(ROOT / "tests/cases/configs.list"):
+        head, _, patch = line.partition("patch=")
+        fields = head.split()
+        configs[fields[0]] = {"bench": fields[1], "params": fields[2:], "patch": patch.strip()}
+    return configs
+
+
+def build(name, cfg, build_dir):
+    """Verilates one configuration; a patched configuration is built from a copy of the tree."""
+    out = build_dir / name
+    shutil.rmtree(out, ignore_errors=True)
+    out.mkdir(parents=True)
+    src = ROOT
+    if cfg["patch"]:
+        src = out / "src"
+        for part in ("rtl", "tb"):
+            shutil.copytree(ROOT / part, src / part)
+        rel, old, new = cfg["patch"].split(":", 2)
+        target = src / rel
+        text = target.read_text()
+        if old not in text:
+            return False, f"patch text not found in {rel}: {old}"
+        target.write_text(text.replace(old, new))
+    top, rtl_f, tb_f = TOPS[cfg["bench"]]
+    cmd = ["verilator", *SIM_FLAGS, "-j", "2", "--top-module", top, "--Mdir", str(out / "obj"),
+           "-o", str(out / "sim"), "-f", rtl_f, "-f", "rtl/checkers/checkers.f", "-f", tb_f]
+    cmd += [f"-G{p}={v}" for p, v in zip(PARAMS, cfg["params"])]
+    proc = subprocess.run(cmd, cwd=src, capture_output=True, text=True)
+    (out / "build.log").write_text(proc.stdout + proc.stderr)
+    return proc.returncode == 0, f"build log: {out / 'build.log'}"
+
+
+def run(entry, build_dir):
+    cfg, test, seed, extra, expect_fail = entry["cfg"], entry["test"], entry["seed"], entry["extra"], entry["expect_fail"]
+    cmd = [str(build_dir / cfg / "sim"), f"+test={test}", f"+seed={seed}", *extra]
+    try:
+        proc = subprocess.run(cmd, capture_output=True, text=True, timeout=WALL_LIMIT_S)
+        log, rc = proc.stdout + proc.stderr, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        log, rc = f"{exc.stdout or ''}\nwall-clock time-out after {WALL_LIMIT_S} s\n", -1
+    passed_line = re.search(rf"^TEST PASSED {re.escape(test)}\s*$", log, re.M)
+    failed_line = re.search(rf"^TEST FAILED {re.escape(test)}\b", log, re.M)
+    if expect_fail:
+        # The deliberate test bug must be caught by the bench's own check, not by a crash.
+        ok = failed_line is not None and passed_line is None and rc != -1
+    else:
+        ok = rc == 0 and passed_line is not None and not FAIL_MARKS.search(log)
+    return ok, log
+
+
+def record(results, name, status, log, detail=""):
+    (results / f"{name}.log").write_text(log)
+    (results / f"{name}.result").write_text(f"{status} {detail}".strip() + "\n")
+    print(f"{status:5} {name} {detail}".rstrip(), flush=True)
+
+
+def summary(results):
+    counts = {"PASS": 0, "FAIL": 0, "XFAIL": 0}
+    for res in sorted(results.glob("*.result")):
+        status = res.read_text().split()[0]
+        counts[status] = counts.get(status, 0) + 1
+        if status != "PASS":
+            print(f"{status:5} {res.stem}")
+    if counts["XFAIL"]:
+        print(f"{counts['XFAIL']} known failures (README known issues), not counted")
+    total = counts["PASS"] + counts["FAIL"]
+    if total == 0:
+        counts["FAIL"] = 1  # nothing ran: that is a failure, never a pass
+    line = f"{counts['PASS']} passed, {counts['FAIL']} failed"
+    (results / "summary.txt").write_text(line + "\n")
+    print(line)
+    return counts["FAIL"] == 0
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build", type=pathlib.Path, default=ROOT / "build/sim")
+    ap.add_argument("--results", type=pathlib.Path, required=True)
+    ap.add_argument("--summary", action="store_true")
+    ap.add_argument("lists", nargs="*")
+    args = ap.parse_args()
+    args.results.mkdir(parents=True, exist_ok=True)
+    if args.summary:
+        sys.exit(0 if summary(args.results) else 1)
+    configs = read_configs()
+    entries, seen = [], set()
+    for lst in args.lists:
+        for line in read_lines(ROOT / lst):
+            fields = line.split()
+            cfg, test, seed = fields[:3]
+            flags = fields[3:]
+            name = f"test.{cfg}.{test}.{seed}"
+            while name in seen:
+                name += "+"
+            seen.add(name)
+            entries.append({"name": name, "cfg": cfg, "test": test, "seed": seed,
+                            "extra": [f for f in flags if f.startswith("+")],
+                            "expect_fail": "expect=fail" in flags, "xfail": "xfail" in flags})
+    jobs = os.cpu_count() or 2
+    ok_all = True
+    with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
+        needed = sorted({e["cfg"] for e in entries})
+        unknown = [c for c in needed if c not in configs]
+        built = dict(zip(needed, pool.map(
+            lambda c: build(c, configs[c], args.build) if c in configs else (False, "unknown configuration"),
+            needed)))
+        for cfg in unknown:
+            print(f"unknown configuration {cfg}")
+    runnable = [e for e in entries if built[e["cfg"]][0]]
+    for e in entries:
+        if not built[e["cfg"]][0]:
+            record(args.results, e["name"], "XFAIL" if e["xfail"] else "FAIL", "", "build failed: " + built[e["cfg"]][1])
+            ok_all &= e["xfail"]
+    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for e, (ok, log) in zip(runnable, pool.map(lambda e: run(e, args.build), runnable)):
+            metrics = "\n".join(l for l in log.splitlines() if l.startswith("METRIC "))
+            status = "PASS" if ok else ("XFAIL" if e["xfail"] else "FAIL")
+            record(args.results, e["name"], status, log, "(expected failure seen)" if e["expect_fail"] and ok else "")
+            if metrics:
+                with open(args.results / "metrics.txt", "a") as fh:
+                    fh.write(metrics + "\n")
+            ok_all &= ok or e["xfail"]
+    sys.exit(0 if ok_all else 1)
+
+
+if __name__ == "__main__":
+    main()
