@@ -341,7 +341,15 @@ the back sees the forwarded routing byte at ``ta+3``, its own ``ta``, and the la
 byte at ``te+3``, its own ``te``. The back strips: its window is ``[ta+3+5, te+3+3)`` with
 latency 2. End to end, a granted cell's bytes ``data_in(ta+3)`` to ``data_in(te)`` appear
 on its fabric output over ``[ta+8, te+6)``, 5 cycles after they entered, and fabric outputs
-are 0x00 at every other edge of a frame. With a back delay of 5 (the reference's faulty
+are 0x00 at every other edge of a frame.
+
+The acknowledgements compose the same way. The front's ack window is ``[ta+5, te+3)``
+and it passes the back's ``ack_to_input`` two cycles late; the back's window is
+``[ta+8, te+6)`` and it passes the output port's ack two cycles late. A fabric input whose
+cell won at the front and at the back therefore sees ``ack_from_output[q](t-4)`` over
+``[ta+10, te+3)`` (empty when ``te < ta+8``), and 0 at every other edge from ``ts+3`` on.
+
+With a back delay of 5 (the reference's faulty
 back element) the back's frame is three cycles early against its data and the cell tail is
 cut off: the fabric test shows this on a copy of the design.
 
