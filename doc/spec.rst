@@ -347,7 +347,11 @@ The acknowledgements compose the same way. The front's ack window is ``[ta+5, te
 and it passes the back's ``ack_to_input`` two cycles late; the back's window is
 ``[ta+8, te+6)`` and it passes the output port's ack two cycles late. A fabric input whose
 cell won at the front and at the back therefore sees ``ack_from_output[q](t-4)`` over
-``[ta+10, te+3)`` (empty when ``te < ta+8``), and 0 at every other edge from ``ts+3`` on.
+``[ta+10, te+3)`` (empty when ``te < ta+8``). Earlier in the front's window the input
+sees what the back passed two cycles before: 0 over ``[max(ta+5, ts+8), ta+10)``, and,
+when ``ta < ts+3``, over ``[ta+5, ts+8)`` the tail of the back's ack window of the
+*previous* frame on that link. This follows from the element table applied per element;
+an input port controller of the fabric takes its acknowledgement from ``[ta+10, te+3)``.
 
 With a back delay of 5 (the reference's faulty
 back element) the back's frame is three cycles early against its data and the cell tail is
