@@ -41,8 +41,8 @@ summary:
 	@$(PYTHON) tb/run_tests.py --summary --results $(RESULTS)
 
 # ---------------------------------------------------------------- lint
-LINT_CHECKS := $(addprefix lint.verilator.,$(VARIANTS) fabric element_tb fabric_tb) \
-  $(addprefix lint.slang.,$(VARIANTS) fabric element_tb fabric_tb) lint.verible
+LINT_CHECKS := $(addprefix lint.verilator.,$(VARIANTS) fabric element_tb fabric_tb formal) \
+  $(addprefix lint.slang.,$(VARIANTS) fabric element_tb fabric_tb formal) lint.verible
 lint: $(LINT_CHECKS)
 
 lint.verilator.%:
@@ -54,6 +54,10 @@ lint.verilator.element_tb:
 lint.verilator.fabric_tb:
 	$(call record,$@,verilator --lint-only -Wall --timing --assert -f rtl/fabric.f -f $(CHECKERS_F) -f tb/fabric_tb.f --top-module ucs_fabric_tb)
 
+lint.verilator.formal:
+	$(call record,$@,verilator --lint-only -Wall -f rtl/element.f formal/ucs_element_props.sv --top-module ucs_element_props && \
+	  verilator --lint-only -Wall -f rtl/element.f formal/ucs_swap_tieoff_wrap.sv --top-module ucs_swap_tieoff_wrap)
+
 lint.slang.%:
 	$(call record,$@,slang -q -f rtl/element.f --top ucs_element $(call slang_gflags,$*))
 lint.slang.fabric:
@@ -62,6 +66,10 @@ lint.slang.element_tb:
 	$(call record,$@,slang -q -f rtl/element.f -f $(CHECKERS_F) -f tb/element_tb.f --top ucs_element_tb)
 lint.slang.fabric_tb:
 	$(call record,$@,slang -q -f rtl/fabric.f -f $(CHECKERS_F) -f tb/fabric_tb.f --top ucs_fabric_tb)
+
+lint.slang.formal:
+	$(call record,$@,slang -q -f rtl/element.f formal/ucs_element_props.sv --top ucs_element_props && \
+	  slang -q -f rtl/element.f formal/ucs_swap_tieoff_wrap.sv --top ucs_swap_tieoff_wrap)
 
 lint.verible:
 	$(call record,$@,verible-verilog-format --verify $(HDL_FILES))
@@ -89,8 +97,14 @@ elab.fabric:
 	$(call record,$@,TMPDIR=/tmp yosys -q -p '$(call elab_script,rtl/fabric.f,ucs_fabric16,)')
 
 # ---------------------------------------------------------------- formal (not in CI yet)
-formal:
-	@echo "formal: see below"
+# Every SymbiYosys task of the one property file (prove tasks with abc pdr, cover tasks for
+# reachability) and the eqy check of the swap tie-off; a fail, unknown or time-out fails.
+FORMAL_CHECKS := formal.sby formal.eqy
+formal: $(FORMAL_CHECKS)
+formal.sby:
+	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp sby -f -j $$(nproc) --prefix $(BUILD)/formal/ucs_element formal/ucs_element.sby)
+formal.eqy:
+	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp eqy -f -d $(BUILD)/formal/ucs_swap_tieoff formal/ucs_swap_tieoff.eqy)
 
 # ---------------------------------------------------------------- pnr (release, outside CI)
 pnr:

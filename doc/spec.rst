@@ -130,7 +130,7 @@ Conventions
   edge ``t``, inputs and outputs alike. A path through ``n`` flops has latency ``n``.
 * Intervals are half open: ``[a, b)`` is ``a <= t < b``.
 * The delayed frame start is ``fs_d(t) = frame_start(t - FS_DELAY)``, provided ``rst_n``
-  was high at every edge in ``[t - FS_DELAY, t)``; reset clears the delay line.
+  was high at every edge in ``[t - FS_DELAY, t]``; reset clears the delay line.
 * ``ts``: an edge with ``fs_d(ts) = 1``. Frame start is level sensitive: every high
   cycle starts a frame. ``te`` is the next such edge, which is also the next frame's ``ts``.
 * ``ta``: the first edge with ``ts < ta < te`` at which bit 0 (the active bit) of any
