@@ -105,6 +105,7 @@ def main():
     ap.add_argument("--summary", action="store_true")
     ap.add_argument("lists", nargs="*")
     args = ap.parse_args()
+    args.build = args.build.resolve()  # Verilator resolves -o against its own output folder
     args.results.mkdir(parents=True, exist_ok=True)
     if args.summary:
         sys.exit(0 if summary(args.results) else 1)
