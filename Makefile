@@ -72,7 +72,7 @@ lint.slang.formal:
 	  slang -q -f rtl/element.f formal/ucs_swap_tieoff_wrap.sv --top ucs_swap_tieoff_wrap)
 
 lint.verible:
-	$(call record,$@,verible-verilog-format --verify $(HDL_FILES))
+	$(call record,$@,rc=0; for f in $(HDL_FILES); do verible-verilog-format --verify $$f || { echo "needs formatting: $$f"; rc=1; }; done; exit $$rc)
 
 # ---------------------------------------------------------------- test
 # Every run of the element and fabric test lists, with assertions and the bound checkers on.
