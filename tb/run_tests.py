@@ -9,6 +9,10 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 PARAMS = ("FS_DELAY", "NIBBLE_SEL", "STRIP_ROUTE", "ROUTE_SWAP_EN")
 TOPS = {"element": ("ucs_element_tb", "rtl/element.f", "tb/element_tb.f"),
         "fabric": ("ucs_fabric_tb", "rtl/fabric.f", "tb/fabric_tb.f")}
+# Verilator inlines the fabric bench's plan builders into one very large C++ function that
+# takes many minutes to optimise; unoptimised it builds in about a minute and still runs each
+# fabric test in seconds.
+CXX_OPT = {"element": [], "fabric": ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]}
 SIM_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
              "-Wno-lint", "-Wno-style", "-O2"]
 WALL_LIMIT_S = 900  # a run past this is recorded as a failure (wall-clock time-out), never a pass
@@ -50,7 +54,7 @@ def build(name, cfg, build_dir):
     top, rtl_f, tb_f = TOPS[cfg["bench"]]
     cmd = ["verilator", *SIM_FLAGS, "-j", "2", "--top-module", top, "--Mdir", str(out / "obj"),
            "-o", str(out / "sim"), "-f", rtl_f, "-f", "rtl/checkers/checkers.f", "-f", tb_f]
-    cmd += [f"-G{p}={v}" for p, v in zip(PARAMS, cfg["params"])]
+    cmd += [f"-G{p}={v}" for p, v in zip(PARAMS, cfg["params"])] + CXX_OPT[cfg["bench"]]
     proc = subprocess.run(cmd, cwd=src, capture_output=True, text=True)
     (out / "build.log").write_text(proc.stdout + proc.stderr)
     return proc.returncode == 0, f"build log: {out / 'build.log'}"
