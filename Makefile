@@ -41,8 +41,8 @@ summary:
 	@$(PYTHON) tb/run_tests.py --summary --results $(RESULTS)
 
 # ---------------------------------------------------------------- lint
-LINT_CHECKS := $(addprefix lint.verilator.,$(VARIANTS) fabric element_tb fabric_tb formal) \
-  $(addprefix lint.slang.,$(VARIANTS) fabric element_tb fabric_tb formal) lint.verible
+LINT_CHECKS := $(addprefix lint.verilator.,$(VARIANTS) fabric element_tb fabric_tb formal gate_tb) \
+  $(addprefix lint.slang.,$(VARIANTS) fabric element_tb fabric_tb formal gate_tb) lint.verible
 lint: $(LINT_CHECKS)
 
 lint.verilator.%:
@@ -58,6 +58,9 @@ lint.verilator.formal:
 	$(call record,$@,verilator --lint-only -Wall -f rtl/element.f formal/ucs_element_props.sv --top-module ucs_element_props && \
 	  verilator --lint-only -Wall -f rtl/element.f formal/ucs_swap_tieoff_wrap.sv --top-module ucs_swap_tieoff_wrap)
 
+lint.verilator.gate_tb:
+	$(call record,$@,verilator --lint-only -Wall --timing --timescale 1ns/10ps -f rtl/element.f tb/gate/ucs_element_gate_tb.v --top-module ucs_element_gate_tb)
+
 lint.slang.%:
 	$(call record,$@,slang -q -f rtl/element.f --top ucs_element $(call slang_gflags,$*))
 lint.slang.fabric:
@@ -70,6 +73,9 @@ lint.slang.fabric_tb:
 lint.slang.formal:
 	$(call record,$@,slang -q -f rtl/element.f formal/ucs_element_props.sv --top ucs_element_props && \
 	  slang -q -f rtl/element.f formal/ucs_swap_tieoff_wrap.sv --top ucs_swap_tieoff_wrap)
+
+lint.slang.gate_tb:
+	$(call record,$@,slang -q --timescale 1ns/10ps -f rtl/element.f tb/gate/ucs_element_gate_tb.v --top ucs_element_gate_tb)
 
 lint.verible:
 	$(call record,$@,rc=0; for f in $(HDL_FILES); do verible-verilog-format --verify $$f || { echo "needs formatting: $$f"; rc=1; }; done; exit $$rc)
@@ -107,8 +113,13 @@ formal.eqy:
 	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp eqy -f -d $(BUILD)/formal/ucs_swap_tieoff formal/ucs_swap_tieoff.eqy)
 
 # ---------------------------------------------------------------- pnr (release, outside CI)
+# The stock OpenROAD flow on ASAP7 for each block, then flow/check_reports.py (routed nets,
+# router DRC, setup and hold slack at WC and BC) and, for the element, the gate-level reset
+# check in Icarus. Runs in a folder outside the repository.
+PNR_BUILD ?= /tmp/ucs_pnr
 pnr:
-	@echo "pnr: see below"
+	flow/run_pnr.sh element $(PNR_BUILD)/element
+	flow/run_pnr.sh fabric16 $(PNR_BUILD)/fabric16
 
 clean:
 	rm -rf $(BUILD)
