@@ -1,0 +1,165 @@
+# ucalegon-switch
+
+A cycle-accurate, synthesizable Verilog-2005 replacement for the Fairisle 4x4 ATM switching
+element (original, front and back variants) and the 16x16 fabric built from eight of them,
+after P. Curzon's Fairisle switching element verification case study. The element is meant
+to be indistinguishable at the pins from the original: four byte-wide data links in and out,
+acknowledgement lines both ways, frame start, the front element's route-swap input, one
+clock and an active-low asynchronous reset. There is no register bus.
+
+The specification is [doc/spec.rst](doc/spec.rst): pins, frame timing, routing byte,
+arbitration, bad input, reset, the fabric, the pipeline and every unit's ports.
+
+## Variants
+
+| top | parameters (FS_DELAY, NIBBLE_SEL, STRIP_ROUTE, ROUTE_SWAP_EN) |
+|---|---|
+| `ucs_element`, original | 0, 0, 1, 0 (the defaults) |
+| `ucs_element`, front | 5, 0, 0, 1 |
+| `ucs_element`, back | 8, 1, 1, 0 |
+| `ucs_fabric_board` | two fronts and two backs, on-board links and the board connector |
+| `ucs_fabric16` | two boards, the second with its route-swap strap high |
+
+Every parameter combination is legal.
+
+## Layout
+
+| path | what |
+|---|---|
+| `rtl/` | one module per file; `rtl/include/ucs_defs.vh` holds the shared localparams |
+| `rtl/element.f`, `rtl/fabric.f` | file lists used by every tool (run from the repository root) |
+| `rtl/checkers/` | bound SystemVerilog checkers (`checkers.f`, bind file `ucs_bind.sv`); simulation only |
+| `tb/` | reference model (`ucs_model_pkg.sv`), element and fabric benches, the test runner |
+| `tb/gate/` | gate-level reset bench for the synthesized element (used by `make pnr`) |
+| `tests/cases/` | simulation configurations and the test lists (project-written inputs) |
+| `formal/` | SymbiYosys harness and tasks, eqy check of the swap tie-off |
+| `flow/` | OpenROAD flow configuration per block, SDC, report check |
+| `doc/spec.rst` | the specification |
+
+## Build and test
+
+Tools: Verilator 5.052 or newer (5.040 at least), slang, Verible, Yosys with `read_slang`,
+Python 3, GNU make and a C++ compiler; `sby`, `eqy` and the abc/yices engines for
+`make formal`; the OpenROAD flow scripts (`FLOW_HOME`) and Icarus Verilog for `make pnr`.
+
+The test command, which CI runs through `.ci/run`:
+
+    make ci
+
+It runs `lint`, `test` and `elab`, records one result per check under `build/results/`
+and ends with the line `N passed, N failed`. `.ci/run` first checks that every tool is
+present (installing the Debian packages it can after `apt-get update`) and fails when one is
+missing.
+
+| target | what it runs | in CI |
+|---|---|---|
+| `lint` | Verilator `-Wall --lint-only` and slang on each element variant, the fabric with its checkers, both benches and the formal harness; Verible's format check on every HDL file | yes |
+| `test` | every run of `tests/cases/element.list` and `tests/cases/fabric.list` under Verilator with `--assert` and the bound checkers | yes |
+| `elab` | Yosys `read_slang` of each element variant, the board and the fabric; fails on any latch, combinational loop, undriven or multiply driven net | yes |
+| `formal` | every task of `formal/ucs_element.sby` (abc pdr proofs, cover tasks) and `formal/ucs_swap_tieoff.eqy` | not yet |
+| `pnr` | the stock OpenROAD flow on ASAP7 for `ucs_element` (front variant) and `ucs_fabric16`, `flow/check_reports.py`, the gate-level reset check | release only |
+
+Build products go to `build/` (`/tmp/ucs_pnr` for the flow); nothing is written into the
+source tree.
+
+### What `make test` checks
+
+- Element bench (`tb/ucs_element_tb.sv`), built for the configurations in
+  `tests/cases/configs.list`: original, front, back, FS_DELAY 0 with STRIP_ROUTE 0,
+  NIBBLE_SEL 1 at FS_DELAY 0, ROUTE_SWAP_EN 1 at FS_DELAY 0 with the swap pin toggling.
+  The reference model predicts all eight output pins on every cycle and the mismatch count
+  must be zero. Directed cases cover frame start on the first edge after reset, inactive
+  frames, mixed priorities on one output, all route/input pairs, every output contested,
+  swap, frames of 1 to 5 cycles after ta, every bad input of the specification, reset
+  mid-frame and inside the decision window, random initial state with and without reset;
+  random streams run on fixed seeds. The fairness runs (4,000 frames, four equal-priority
+  inputs on one output) require exactly 1,000 wins each and a longest wait of 3 frames,
+  measured from the design's pins; the random runs count every decision with a
+  high-priority requester and require zero priority violations.
+- Fabric bench (`tb/ucs_fabric_tb.sv`): the composed model predicts every fabric pin, and an
+  independent end-to-end cell checker requires every delivered cell's bytes over
+  [ta+8, te+6) on the output its nibbles name and nothing else. The run
+  `fabric_back5 path` builds a copy of the RTL with the back elements at frame-start delay 5
+  (a deliberate test bug, applied to the copy only) and passes only if the end-to-end
+  checker alone fails it.
+- The bound checkers (`rtl/checkers/`) run in every simulation: one winner per output, grant
+  only to a requester, priority, round robin, pointer moves only on commit, window enables
+  only inside their frame intervals, outputs idle outside their windows, legal FSM state,
+  and the pin-level interval twins of the formal properties.
+
+### Figures
+
+Figures below are what the named target printed on this tree (`make ci` from a clean clone: 196 checks, about 2 minutes on 8 cores); the machine is shared, so
+wall-clock times are indicative only.
+
+| figure | value | target | measured by |
+|---|---|---|---|
+| pin mismatches against the reference model, every cycle, all element configurations and the fabric | 0 | 0 | `make test` |
+| fairness: wins per input over 4,000 frames, four equal-priority inputs on one output (every output, every configuration) | 1,000 each | 1,000 each | `make test` (`fairness` runs) |
+| fairness: longest wait | 3 frames | at most 3 | `make test` |
+| priority: decisions with a high-priority requester checked / violations | 3,504 in the random runs, 55,846 over all runs / 0 | 0 violations | `make test` (`random` runs) |
+| end-to-end cells delivered wrongly through the fabric | 0 | 0 | `make test` (fabric runs) |
+| back elements at frame-start delay 5 (deliberate test bug, copy only) | fails from the end-to-end checker | must fail | `make test` (`fabric_back5 path`) |
+| proofs at FS_DELAY 0, 5, 8 and FS_DELAY 0 with STRIP_ROUTE 0, with reset and from arbitrary power-up state | proved (abc pdr), 8 of 8 tasks | all proved | `make formal` |
+| cover tasks of the proofs' premises | 5 of 5 reached | all reached | `make formal` |
+| front element with swap tied low equals the element built without swap logic | equivalent | equivalent | `make formal` (eqy) |
+| 500 MHz on ASAP7, `ucs_element` front variant: worst setup slack WC / BC, worst hold slack WC / BC | +678 / +826 ps, +2.5 / +27.5 ps | >= 0 | `make pnr` |
+| 500 MHz on ASAP7, `ucs_fabric16`: worst setup slack WC / BC, worst hold slack WC / BC | +610 / +788 ps, +18.7 / +23.5 ps | >= 0 | `make pnr` |
+| routed nets left unrouted, router DRC violations (both blocks) | 0, 0 | 0, 0 | `make pnr` |
+| routed element netlist from X in Icarus: outputs known after reset | yes | yes | `make pnr` |
+
+What the proofs contain (`formal/ucs_element_props.sv`, one property file for every task,
+one-expression assertions on monitor logic that recomputes frame timing, decode and round
+robin from the pins): the data and ack intervals of both STRIP_ROUTE columns, one winner
+per output and the winner a requester at ta, priority, round-robin order, pointer moves only
+on commit (the decision-window property), the round-robin bound of three lost frames, and
+invariants tying the harness to the pipeline registers. The `rec_*` tasks start from
+arbitrary register contents with reset never asserted and check from the specification's
+recovery point. Each task has a 900 s limit; a time-out fails.
+
+## Known issues
+
+Each line: what, and why.
+
+- Fabric acknowledgements in the first cycles of a frame: when ta < ts+3, a front winner
+  sees the back element's acknowledgement of the previous frame on that link over
+  [ta+5, ts+8). This follows from the element's ack table applied per element (the
+  specification, section "The 16x16 fabric"); a port controller takes its acknowledgement
+  from [ta+10, te+3).
+- `make coverage` and `make mutants` are not built yet: the requirements add them once every
+  unit runs at the top level, which is now the case; line, branch and cover-point coverage
+  have not been measured.
+- The bound checkers' `cover property` statements are not counted in CI (the runner does
+  not build with `--coverage-user`); the benches count the test plan's cover points
+  themselves and fail a directed test whose case did not occur.
+- `make formal` is not in CI: its 13 sby tasks took about 10 minutes of wall time on 7 cores
+  on a loaded machine, single prove tasks 4.5 to 9.5 minutes, over the few minutes aimed at.
+- Three one-line faults survive the element bench (reset value 1 instead of 0 of the ack
+  window enable, of the route-swap input flop and of the grant-valid flag). By reasoning
+  they are invisible at the pins, since nothing is decided before the first frame start
+  after reset; this is not yet proved by eqy or mcy.
+- Two one-line faults are caught only by unit checkers or internal invariants, not at the
+  pins: decide not blocked by a frame start, and a wrapping since-ta counter. Both are
+  probably pin-equivalent; not proved.
+- The eqy check relies on Yosys removing the tied-off swap flop (D and reset value both 0);
+  the flop's value before the first clock edge is not part of the check.
+- Reset is asserted and released only between clock edges for whole cycles, in simulation
+  and in the proofs; a reset pulse inside a cycle is not exercised.
+- Without any reset, the element checker's in-window data and ack checks for an output wait
+  until a decision with a single eligible requester has fixed that output's pointer; the
+  zero checks and unit checks run from the recovery point.
+- `ucs_decode` and `ucs_fs_delay` have no unit checker of their own; the element checker,
+  the model scoreboard and the proofs cover them.
+- The fabric's end-to-end checker accepts any winner priority allows (the exact rotation is
+  left to the model and the dedicated contention phases), skips the frames in flight after
+  a reset inside a frame, needs a reset first (fabric recovery without reset is checked by
+  the model only), and is only exercised with one common ta on all front elements.
+- The SDC assumes a minimum input delay of 100 ps: the neighbour is an element or a port
+  controller on the same board clock with outputs straight from flops (about 120 ps clock
+  tree plus clock-to-output at BC). With 0 ps, hold repair at the inputs did not close.
+  `rst_n` is constrained from placement on, as the flow's reset buffering requires.
+- `make pnr` builds the element only as the front variant; the original and back variants
+  (less logic) and a gate-level simulation of the fabric were not run. The gate-level bench
+  checks outputs only, so an unreset control flop masked before the pins goes unnoticed.
+- The fabric bench is built without C++ optimisation (it builds in about a minute that
+  way, over ten minutes optimised).
