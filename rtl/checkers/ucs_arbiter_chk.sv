@@ -120,6 +120,51 @@ module ucs_arbiter_chk (
   assert property (tim_commit_s1 && !(|arb_chk_win_q) |=> $stable(arb_last_q))
   else $error("round-robin pointer moved on a commit without a winner");
 
+  // Round-robin bound: an input that is eligible (it requests, and no higher-priority input
+  // competes) in consecutive committed decisions wins within four of them. The streak of
+  // lost decisions restarts when the input wins or is not eligible in a committed decision.
+  localparam integer ArbChkLostW = 3;
+  localparam logic [ArbChkLostW-1:0] ArbChkLostMax = 3'd7;
+  localparam logic [ArbChkLostW-1:0] ArbChkMaxLost = 3'd3;
+  logic [UCS_PORTS-1:0] arb_chk_eligible_q;  // eligible inputs of the latest decision
+  logic [ArbChkLostW-1:0] arb_chk_lost_q[UCS_PORTS];
+
+  initial begin
+    arb_chk_eligible_q = '0;
+    for (int i = 0; i < UCS_PORTS; i++) arb_chk_lost_q[i] = '0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_chk_eligible_q <= '0;
+    end else if (tim_decide_s1) begin
+      arb_chk_eligible_q <= (|(dec_req_s1 & dec_high_s1)) ? (dec_req_s1 & dec_high_s1) : dec_req_s1;
+    end
+  end
+
+  for (genvar input_idx = 0; input_idx < UCS_PORTS; input_idx++) begin : g_rr_bound
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arb_chk_lost_q[input_idx] <= '0;
+      end else if (tim_commit_s1) begin
+        if (!arb_chk_eligible_q[input_idx] || arb_grant_q[input_idx]) begin
+          arb_chk_lost_q[input_idx] <= '0;
+        end else if (arb_chk_lost_q[input_idx] != ArbChkLostMax) begin
+          arb_chk_lost_q[input_idx] <= arb_chk_lost_q[input_idx] + 1'b1;
+        end
+      end
+    end
+
+    a_arb_rr_bound :
+    assert property (arb_chk_lost_q[input_idx] <= ArbChkMaxLost)
+    else
+      $error(
+          "input %0d lost %0d committed decisions in a row while eligible",
+          input_idx,
+          arb_chk_lost_q[input_idx]
+      );
+  end
+
   c_arb_high_beats_low :
   cover property (tim_decide_s1 && (|(dec_req_s1 & dec_high_s1)) && (|(dec_req_s1 & ~dec_high_s1)));
   c_arb_commit_with_winner :

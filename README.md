@@ -83,14 +83,16 @@ source tree.
   (a deliberate test bug, applied to the copy only) and passes only if the end-to-end
   checker alone fails it.
 - The bound checkers (`rtl/checkers/`) run in every simulation: one winner per output, grant
-  only to a requester, priority, round robin, pointer moves only on commit, window enables
+  only to a requester, priority, round robin, the round-robin bound of three lost committed
+  decisions, pointer moves only on commit, window enables
   only inside their frame intervals, outputs idle outside their windows, legal FSM state,
   and the pin-level interval twins of the formal properties.
 
 ### Figures
 
-Figures below are what the named target printed on this tree (`make ci` from a clean clone: 196 checks, about 2 minutes on 8 cores); the machine is shared, so
-wall-clock times are indicative only.
+Figures below are what the named target printed on this tree (`make ci` from a clean clone:
+196 checks, about 2 minutes on 8 cores); the machine is shared, so wall-clock times are
+indicative only.
 
 | figure | value | target | measured by |
 |---|---|---|---|
@@ -132,8 +134,10 @@ Each line: what, and why.
 - The bound checkers' `cover property` statements are not counted in CI (the runner does
   not build with `--coverage-user`); the benches count the test plan's cover points
   themselves and fail a directed test whose case did not occur.
-- `make formal` is not in CI: its 13 sby tasks took about 10 minutes of wall time on 7 cores
-  on a loaded machine, single prove tasks 4.5 to 9.5 minutes, over the few minutes aimed at.
+- `make formal` is not in CI yet: the requirements add it to CI together with `coverage` and
+  `mutants`. Its last run took about 4 minutes on 8 cores (13 sby tasks, the longest prove
+  task 3 minutes, eqy 65 s); on a heavily loaded machine single prove tasks took up to
+  9.5 minutes.
 - Three one-line faults survive the element bench (reset value 1 instead of 0 of the ack
   window enable, of the route-swap input flop and of the grant-valid flag). By reasoning
   they are invisible at the pins, since nothing is decided before the first frame start
