@@ -7,6 +7,8 @@ SHELL := /bin/bash
 BUILD := build
 RESULTS := $(BUILD)/results
 PYTHON ?= python3
+# Keep Python's byte-code caches out of the source tree.
+export PYTHONDONTWRITEBYTECODE := 1
 
 RTL_V := $(wildcard rtl/*.v)
 HDL_FILES := $(RTL_V) rtl/include/ucs_defs.vh $(wildcard rtl/checkers/*.sv) \

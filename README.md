@@ -38,7 +38,7 @@ Every parameter combination is legal.
 
 ## Build and test
 
-Tools: Verilator 5.052 or newer (5.040 at least), slang, Verible, Yosys with `read_slang`,
+Tools: Verilator 5.052 (`.ci/run` accepts 5.040 or newer), slang, Verible, Yosys with `read_slang`,
 Python 3, GNU make and a C++ compiler; `sby`, `eqy` and the abc/yices engines for
 `make formal`; the OpenROAD flow scripts (`FLOW_HOME`) and Icarus Verilog for `make pnr`.
 
