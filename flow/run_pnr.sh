@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
 # Layout of one block with the stock OpenROAD flow, then the sign-off check of its reports.
-# Arguments: the block (element or fabric16) and a build folder outside the source tree.
 # The flow and the gate-level runs use a snapshot of rtl/, flow/ and tb/ in the build folder.
 set -euo pipefail
 
