@@ -2,7 +2,7 @@
 # `make ci` is the CI command; it runs every check and ends with "N passed, N failed".
 SHELL := /bin/bash
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab formal pnr summary clean
+.PHONY: ci lint test elab coverage formal mutants pnr summary clean
 
 BUILD := build
 RESULTS := $(BUILD)/results
@@ -34,15 +34,21 @@ else echo FAIL > $(RESULTS)/$(1).result; echo "FAIL  $(1) (log: $(RESULTS)/$(1).
 tail -n 25 $(RESULTS)/$(1).log; exit 1; fi
 endef
 
+# A sub-make that stops without any failed check (a crashed script, say) still fails CI.
 ci:
 	@rm -rf $(RESULTS)
-	-@$(MAKE) --no-print-directory -k lint test elab
+	@mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory -k lint test elab || grep -qs '^FAIL' $(RESULTS)/*.result || \
+	  echo "FAIL make stopped without recording a failed check" > $(RESULTS)/make.result
 	@$(PYTHON) tb/run_tests.py --summary --results $(RESULTS)
 
 summary:
 	@$(PYTHON) tb/run_tests.py --summary --results $(RESULTS)
 
 # ---------------------------------------------------------------- lint
+# slang fails on any warning. Verible's format lays out the inner loop of a nested for
+# without begin at the outer loop's indent, which slang's misleading-indentation check flags.
+SLANG := slang -q -Wextra -Werror -Wno-misleading-indentation
 LINT_CHECKS := $(addprefix lint.verilator.,$(VARIANTS) fabric element_tb fabric_tb formal gate_tb) \
   $(addprefix lint.slang.,$(VARIANTS) fabric element_tb fabric_tb formal gate_tb) lint.verible
 lint: $(LINT_CHECKS)
@@ -64,20 +70,20 @@ lint.verilator.gate_tb:
 	$(call record,$@,verilator --lint-only -Wall --timing --timescale 1ns/10ps -f rtl/element.f tb/gate/ucs_element_gate_tb.v --top-module ucs_element_gate_tb)
 
 lint.slang.%:
-	$(call record,$@,slang -q -f rtl/element.f --top ucs_element $(call slang_gflags,$*))
+	$(call record,$@,$(SLANG) -f rtl/element.f --top ucs_element $(call slang_gflags,$*))
 lint.slang.fabric:
-	$(call record,$@,slang -q -f rtl/fabric.f -f $(CHECKERS_F) --top ucs_fabric16)
+	$(call record,$@,$(SLANG) -f rtl/fabric.f -f $(CHECKERS_F) --top ucs_fabric16)
 lint.slang.element_tb:
-	$(call record,$@,slang -q -f rtl/element.f -f $(CHECKERS_F) -f tb/element_tb.f --top ucs_element_tb)
+	$(call record,$@,$(SLANG) -f rtl/element.f -f $(CHECKERS_F) -f tb/element_tb.f --top ucs_element_tb)
 lint.slang.fabric_tb:
-	$(call record,$@,slang -q -f rtl/fabric.f -f $(CHECKERS_F) -f tb/fabric_tb.f --top ucs_fabric_tb)
+	$(call record,$@,$(SLANG) -f rtl/fabric.f -f $(CHECKERS_F) -f tb/fabric_tb.f --top ucs_fabric_tb)
 
 lint.slang.formal:
-	$(call record,$@,slang -q -f rtl/element.f formal/ucs_element_props.sv --top ucs_element_props && \
-	  slang -q -f rtl/element.f formal/ucs_swap_tieoff_wrap.sv --top ucs_swap_tieoff_wrap)
+	$(call record,$@,$(SLANG) -f rtl/element.f formal/ucs_element_props.sv --top ucs_element_props && \
+	  $(SLANG) -f rtl/element.f formal/ucs_swap_tieoff_wrap.sv --top ucs_swap_tieoff_wrap)
 
 lint.slang.gate_tb:
-	$(call record,$@,slang -q --timescale 1ns/10ps -f rtl/element.f tb/gate/ucs_element_gate_tb.v --top ucs_element_gate_tb)
+	$(call record,$@,$(SLANG) --timescale 1ns/10ps -f rtl/element.f tb/gate/ucs_element_gate_tb.v --top ucs_element_gate_tb)
 
 lint.verible:
 	$(call record,$@,rc=0; for f in $(HDL_FILES); do verible-verilog-format --verify $$f || { echo "needs formatting: $$f"; rc=1; }; done; exit $$rc)
@@ -103,6 +109,13 @@ elab.board:
 	$(call record,$@,TMPDIR=/tmp yosys -q -p '$(call elab_script,rtl/fabric.f,ucs_fabric_board,)')
 elab.fabric:
 	$(call record,$@,TMPDIR=/tmp yosys -q -p '$(call elab_script,rtl/fabric.f,ucs_fabric16,)')
+
+# ---------------------------------------------------------------- coverage (not in CI yet)
+# Every run of both test lists built with line and cover-point coverage, counted per instance;
+# fails below 90% of the lines or branches of rtl/*.v, on an exclusion without a reason or one
+# that hides a reached line, and on any checker or bench cover point never hit.
+coverage:
+	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage tests/cases/element.list tests/cases/fabric.list && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
 
 # ---------------------------------------------------------------- formal (not in CI yet)
 # Every SymbiYosys task of the one property file (prove tasks with abc pdr, cover tasks for

@@ -199,14 +199,13 @@ Active frame, ``STRIP_ROUTE = 0``, same inputs::
    data_out[o] E   E   E   E   .   R   D1  D2  D3  ...  Dn-3 Dn-2 Dn-1 Dn   (next)
                                ^ts+4 ^ ta+3                            last: te+3
 
-Acknowledgements of the same frame, both variants; ``A`` is ``ack_from_output[o]``::
+Acknowledgements of the same frame, both variants, with ``ta = ts+1``; ``Ak`` is
+``ack_from_output[o](ta+k)``, ``Zk`` is ``ack_from_output[o](te-k)``::
 
    edge             ts  ta  +1  +2  +3  +4  +5     ...  te      te+1    te+2    te+3
-   ack_from_out[o]  x   x   x   x   A3  A4  A5     ...  Ate     x
-   ack_to_input[w]  E   E   E   0   0   0   A3     ...  Ate-2   Ate-1   Ate     (next)
+   ack_from_out[o]  x   x   x   x   A3  A4  A5     ...  Z0      x
+   ack_to_input[w]  E   E   E   0   0   0   A3     ...  Z2      Z1      Z0      (next)
    ack_to_input[l]  E   E   E   0   0   0   0      ...  0       0       0       (loser)
-
-where ``At`` is ``ack_from_output[o](t)``.
 
 4. Routing byte
 ===============
@@ -470,8 +469,10 @@ Internal names that the bound checkers and the formal harness read: ``ucs_timing
 ``tim_state_q`` (``UCS_TIM_IDLE``, ``UCS_TIM_WAIT``, ``UCS_TIM_DECIDED``),
 ``tim_frame_start_s1``, ``tim_since_ta_q`` (cycles since ``ta``, saturating);
 ``ucs_arbiter``: ``arb_last_q`` (2 bits, the last winner); ``ucs_ack``:
-``ack_from_output_s1``. All constants are localparams in ``rtl/include/ucs_defs.vh``,
-included inside each module.
+``ack_from_output_s1``. Shared constants are localparams in ``rtl/include/ucs_defs.vh``,
+included inside each module body; constants of one unit are localparams of that unit. Port
+widths are written as numbers, because an ANSI port list cannot see localparams of the
+module body.
 
 10. Verification plan
 =====================
@@ -495,6 +496,7 @@ included inside each module.
                                                           FS_DELAY 0 + forward
    swap logic vanishes when tied off                      eqy                      ``make formal``
    bound SVA twins of the properties                      Verilator ``--assert``   ``make test``
+   90% of RTL lines and branches, every cover point hit   Verilator coverage data  ``make coverage``
    no latch, loop, undriven or multiply driven net        Yosys read_slang         ``make elab``
    Verilator -Wall, slang, Verible format                 lint                     ``make lint``
    500 MHz on ASAP7, slow and fast corners                OpenROAD flow            ``make pnr``
@@ -512,8 +514,9 @@ the first frame start; reset mid-frame and inside the decision window; random in
 then reset; random initial state without reset, checked from the recovery point.
 
 Random streams on named fixed seeds: random frame lengths (including 1 to 3 cycles after
-``ta``), routing bytes, priorities, output acknowledgements, and injected bad input. A
-cycle watchdog fails any test that stops making progress.
+``ta``), routing bytes, priorities, output acknowledgements, and injected bad input. Every
+run has a cycle budget; a run that exceeds it fails (the fabric bench also fails a run that
+completes no frame for 2,000 edges).
 
 Fabric cases: one cell end to end through every front/back path; both boards; contention at
 the front and at the back; full random load.

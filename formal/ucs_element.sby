@@ -1,7 +1,7 @@
 # Proofs of the switching element's interval, arbitration and recovery properties: one
 # property file for every variant. fs*: reset in the first cycle, then free; rec_*: no reset,
 # arbitrary power-up contents, checked from the first delayed frame start on. cov_*: the
-# properties' premises are reachable. Run from the repository root.
+# properties' premises are reachable. Paths are relative to the repository root.
 [tasks]
 fs0 prove p_orig
 fs5 prove p_front

@@ -1,5 +1,5 @@
 # Equivalence of the front element with route_swap tied low (gold, swap logic built) and the
-# front element built without the swap logic (gate). Run from the repository root. opt_dff and
+# front element built without the swap logic (gate). Paths are relative to the repository root. opt_dff and
 # opt, on both sides, turn the gold swap input flop (D tied low, reset low) into the constant it
 # is after the first clock edge; its power-up value before that edge is not part of the check.
 [gold]

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
-"""Builds the simulation configurations, runs the test lists and records one result per run.
-
-Usage: run_tests.py --build DIR --results DIR LIST...   or   run_tests.py --summary --results DIR
+"""Builds the simulation configurations, runs the test lists and records one result per run;
+with --summary it counts the recorded results, with --coverage it keeps every run's coverage data.
 """
 import argparse, concurrent.futures as cf, os, pathlib, re, shutil, subprocess, sys
 
@@ -13,10 +12,33 @@ TOPS = {"element": ("ucs_element_tb", "rtl/element.f", "tb/element_tb.f"),
 # takes many minutes to optimise; unoptimised it builds in about a minute and still runs each
 # fabric test in seconds.
 CXX_OPT = {"element": [], "fabric": ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]}
+# Lint and style warnings are the lint target's (Verilator -Wall there); simulation builds
+# keep every other warning fatal.
 SIM_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
              "-Wno-lint", "-Wno-style", "-O2"]
 WALL_LIMIT_S = 900  # a run past this is recorded as a failure (wall-clock time-out), never a pass
 FAIL_MARKS = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
+COV_FLAGS = ["--coverage-line", "--coverage-user"]
+# Coverage builds use this loop instead of the generated one (--binary) only to count every
+# instance apart; the generated loop merges the generate copies of a cover statement.
+COV_MAIN = """#include "verilated.h"
+#include "verilated_cov.h"
+#include "V{top}.h"
+int main(int argc, char** argv) {{
+  const std::unique_ptr<VerilatedContext> contextp{{new VerilatedContext}};
+  contextp->commandArgs(argc, argv);
+  contextp->coveragep()->forcePerInstance(true);
+  const std::unique_ptr<V{top}> topp{{new V{top}{{contextp.get(), ""}}}};
+  while (!contextp->gotFinish()) {{
+    topp->eval();
+    if (!topp->eventsPending()) break;
+    contextp->time(topp->nextTimeSlot());
+  }}
+  topp->final();
+  contextp->coveragep()->write();
+  return 0;
+}}
+"""
 
 
 def read_lines(path):
@@ -35,7 +57,7 @@ def read_configs():
     return configs
 
 
-def build(name, cfg, build_dir):
+def build(name, cfg, build_dir, coverage=False):
     """Verilates one configuration; a patched configuration is built from a copy of the tree."""
     out = build_dir / name
     shutil.rmtree(out, ignore_errors=True)
@@ -55,14 +77,20 @@ def build(name, cfg, build_dir):
     cmd = ["verilator", *SIM_FLAGS, "-j", "2", "--top-module", top, "--Mdir", str(out / "obj"),
            "-o", str(out / "sim"), "-f", rtl_f, "-f", "rtl/checkers/checkers.f", "-f", tb_f]
     cmd += [f"-G{p}={v}" for p, v in zip(PARAMS, cfg["params"])] + CXX_OPT[cfg["bench"]]
+    if coverage:
+        (out / "main.cpp").write_text(COV_MAIN.format(top=top))
+        at = cmd.index("--binary")
+        cmd[at:at + 1] = ["--cc", "--exe", "--build", *COV_FLAGS, str(out / "main.cpp")]
     proc = subprocess.run(cmd, cwd=src, capture_output=True, text=True)
     (out / "build.log").write_text(proc.stdout + proc.stderr)
     return proc.returncode == 0, f"build log: {out / 'build.log'}"
 
 
-def run(entry, build_dir):
+def run(entry, build_dir, cov_data=None):
     cfg, test, seed, extra, expect_fail = entry["cfg"], entry["test"], entry["seed"], entry["extra"], entry["expect_fail"]
     cmd = [str(build_dir / cfg / "sim"), f"+test={test}", f"+seed={seed}", *extra]
+    if cov_data:
+        cmd.append(f"+verilator+coverage+file+{cov_data / (entry['name'] + '.dat')}")
     try:
         proc = subprocess.run(cmd, capture_output=True, text=True, timeout=WALL_LIMIT_S)
         log, rc = proc.stdout + proc.stderr, proc.returncode
@@ -71,10 +99,15 @@ def run(entry, build_dir):
     passed_line = re.search(rf"^TEST PASSED {re.escape(test)}\s*$", log, re.M)
     failed_line = re.search(rf"^TEST FAILED {re.escape(test)}\b", log, re.M)
     if expect_fail:
-        # The deliberate test bug must be caught by the bench's own check, not by a crash.
-        ok = failed_line is not None and passed_line is None and rc != -1
+        # The deliberate test bug must be caught by the named check of the bench, not by a
+        # crash, a time-out or any other failure.
+        reason = expect_fail if isinstance(expect_fail, str) else ""
+        named = re.search(rf"^TEST FAILED {re.escape(test)}: {re.escape(reason)}", log, re.M)
+        ok = named is not None and passed_line is None and rc != -1
     else:
         ok = rc == 0 and passed_line is not None and not FAIL_MARKS.search(log)
+    if cov_data and ok and not (cov_data / (entry["name"] + ".dat")).is_file():
+        ok, log = False, log + "\nno coverage data file written\n"
     return ok, log
 
 
@@ -105,35 +138,57 @@ def summary(results):
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", type=pathlib.Path, default=ROOT / "build/sim")
-    ap.add_argument("--results", type=pathlib.Path, required=True)
+    ap.add_argument("--results", type=pathlib.Path)
     ap.add_argument("--summary", action="store_true")
+    ap.add_argument("--coverage", type=pathlib.Path, help="coverage builds, data and results in DIR")
     ap.add_argument("lists", nargs="*")
     args = ap.parse_args()
+    cov_data = None
+    if args.coverage:
+        args.coverage = args.coverage.resolve()
+        args.build, args.results, cov_data = args.coverage / "sim", args.coverage / "results", args.coverage / "data"
+        for stale in (args.results, cov_data):  # no data or result of an earlier run is counted
+            shutil.rmtree(stale, ignore_errors=True)
+        cov_data.mkdir(parents=True)
+    elif args.results is None:
+        ap.error("the following arguments are required: --results")
     args.build = args.build.resolve()  # Verilator resolves -o against its own output folder
     args.results.mkdir(parents=True, exist_ok=True)
     if args.summary:
         sys.exit(0 if summary(args.results) else 1)
+    # Stays FAIL unless the runner gets to its end, so a crash can never leave CI green.
+    record(args.results, "test.runner", "FAIL", "", "the runner did not finish")
     configs = read_configs()
     entries, seen = [], set()
+    ok_all = True
     for lst in args.lists:
-        for line in read_lines(ROOT / lst):
+        for number, line in enumerate(read_lines(ROOT / lst), 1):
             fields = line.split()
-            cfg, test, seed = fields[:3]
             flags = fields[3:]
+            bad = [f for f in flags if not (f.startswith("+") or f == "xfail" or f.startswith("expect=fail:"))]
+            if len(fields) < 3 or bad:
+                record(args.results, f"test.list.{pathlib.Path(lst).stem}.{number}", "FAIL", line,
+                       "unparsed test-list line: " + line)
+                ok_all = False
+                continue
+            cfg, test, seed = fields[:3]
             name = f"test.{cfg}.{test}.{seed}"
             while name in seen:
                 name += "+"
             seen.add(name)
+            if cov_data and configs.get(cfg, {}).get("patch"):
+                print(f"SKIP  {name} (deliberate test bug on a copy of the RTL: not counted for coverage)")
+                continue
             entries.append({"name": name, "cfg": cfg, "test": test, "seed": seed,
                             "extra": [f for f in flags if f.startswith("+")],
-                            "expect_fail": "expect=fail" in flags, "xfail": "xfail" in flags})
+                            "expect_fail": next((f.split(":", 1)[1] for f in flags if f.startswith("expect=fail:")), ""),
+                            "xfail": "xfail" in flags})
     jobs = os.cpu_count() or 2
-    ok_all = True
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
         needed = sorted({e["cfg"] for e in entries})
         unknown = [c for c in needed if c not in configs]
         built = dict(zip(needed, pool.map(
-            lambda c: build(c, configs[c], args.build) if c in configs else (False, "unknown configuration"),
+            lambda c: build(c, configs[c], args.build, cov_data is not None) if c in configs else (False, "unknown configuration"),
             needed)))
         for cfg in unknown:
             print(f"unknown configuration {cfg}")
@@ -143,7 +198,7 @@ def main():
             record(args.results, e["name"], "XFAIL" if e["xfail"] else "FAIL", "", "build failed: " + built[e["cfg"]][1])
             ok_all &= e["xfail"]
     with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for e, (ok, log) in zip(runnable, pool.map(lambda e: run(e, args.build), runnable)):
+        for e, (ok, log) in zip(runnable, pool.map(lambda e: run(e, args.build, cov_data), runnable)):
             metrics = "\n".join(l for l in log.splitlines() if l.startswith("METRIC "))
             status = "PASS" if ok else ("XFAIL" if e["xfail"] else "FAIL")
             record(args.results, e["name"], status, log, "(expected failure seen)" if e["expect_fail"] and ok else "")
@@ -151,6 +206,7 @@ def main():
                 with open(args.results / "metrics.txt", "a") as fh:
                     fh.write(metrics + "\n")
             ok_all &= ok or e["xfail"]
+    record(args.results, "test.runner", "PASS", "")
     sys.exit(0 if ok_all else 1)
 
 

@@ -1,5 +1,5 @@
 // Self-checking testbench of ucs_element: every pin against the reference model on every edge,
-// plus cover counts, priority and fairness measured from the pins. Select a run with +test=.
+// plus cover counts, priority and fairness measured from the pins.
 module ucs_element_tb #(
     parameter int FS_DELAY = 0,
     parameter int NIBBLE_SEL = 0,

@@ -89,7 +89,7 @@ package ucs_element_tb_pkg;
     endfunction
 
     function int below(int bound);
-      return int'(rnd() % 32'(bound));
+      return rnd() % bound;
     endfunction
 
     function bit chance(int percent);

@@ -1,6 +1,5 @@
 // Testbench of the 16x16 fabric: sixteen input port drivers, sixteen output ack drivers, the
 // composed element model as scoreboard on every pin and edge, and the end-to-end cell checker.
-// Tests: path, boards, front_contention, back_contention, random, reset_start, reset_mid.
 
 module ucs_fabric_tb;
   import ucs_model_pkg::*;
@@ -110,7 +109,7 @@ module ucs_fabric_tb;
   function automatic bit [7:0] payload(int port, int frame, int index);
     bit [31:0] mix;
     if (index == 3) return {4'(port), 3'(frame), 1'b1};
-    mix = 32'(port) * 32'h9E37_79B1 ^ 32'(frame) * 32'h85EB_CA77 ^ 32'(index) * 32'hC2B2_AE3D;
+    mix = port * 32'h9E37_79B1 ^ frame * 32'h85EB_CA77 ^ index * 32'hC2B2_AE3D;
     mix = mix ^ (mix >> 15);
     mix = mix * 32'h2C1B_3C6D;
     mix = mix ^ (mix >> 13);

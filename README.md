@@ -56,6 +56,7 @@ missing.
 | `lint` | Verilator `-Wall --lint-only` and slang on each element variant, the fabric with its checkers, both benches and the formal harness; Verible's format check on every HDL file | yes |
 | `test` | every run of `tests/cases/element.list` and `tests/cases/fabric.list` under Verilator with `--assert` and the bound checkers | yes |
 | `elab` | Yosys `read_slang` of each element variant, the board and the fabric; fails on any latch, combinational loop, undriven or multiply driven net | yes |
+| `coverage` | every run of both test lists rebuilt with line and cover-point coverage; fails below 90% of the lines or branches of `rtl/*.v`, on an exclusion without a reason (`tests/cases/coverage_waivers.txt`), or on a checker or bench cover point never hit | not yet |
 | `formal` | every task of `formal/ucs_element.sby` (abc pdr proofs, cover tasks) and `formal/ucs_swap_tieoff.eqy` | not yet |
 | `pnr` | the stock OpenROAD flow on ASAP7 for `ucs_element` (front variant) and `ucs_fabric16`, `flow/check_reports.py`, the gate-level reset check | release only |
 
@@ -81,7 +82,7 @@ source tree.
   [ta+8, te+6) on the output its nibbles name and nothing else. The run
   `fabric_back5 path` builds a copy of the RTL with the back elements at frame-start delay 5
   (a deliberate test bug, applied to the copy only) and passes only if the end-to-end
-  checker alone fails it.
+  checker alone fails it: the runner requires the failure reason to come from that checker.
 - The bound checkers (`rtl/checkers/`) run in every simulation: one winner per output, grant
   only to a requester, priority, round robin, the round-robin bound of three lost committed
   decisions, pointer moves only on commit, window enables
@@ -109,6 +110,8 @@ indicative only.
 | 500 MHz on ASAP7, `ucs_fabric16`: worst setup slack WC / BC, worst hold slack WC / BC | +610 / +788 ps, +18.7 / +23.5 ps | >= 0 | `make pnr` |
 | routed nets left unrouted, router DRC violations (both blocks) | 0, 0 | 0, 0 | `make pnr` |
 | routed element netlist from X in Icarus: outputs known after reset | yes | yes | `make pnr` |
+| RTL line / branch coverage over both test lists | 100% (111 lines) / 100% (45 branch arms), no exclusions | 90% / 90% | `make coverage` |
+| cover points: checker `cover property` points / bench cover counts hit | 52 of 52 / 46 of 46 | all | `make coverage` |
 
 What the proofs contain (`formal/ucs_element_props.sv`, one property file for every task,
 one-expression assertions on monitor logic that recomputes frame timing, decode and round
@@ -128,23 +131,25 @@ Each line: what, and why.
   [ta+5, ts+8). This follows from the element's ack table applied per element (the
   specification, section "The 16x16 fabric"); a port controller takes its acknowledgement
   from [ta+10, te+3).
-- `make coverage` and `make mutants` are not built yet: the requirements add them once every
-  unit runs at the top level, which is now the case; line, branch and cover-point coverage
-  have not been measured.
-- The bound checkers' `cover property` statements are not counted in CI (the runner does
-  not build with `--coverage-user`); the benches count the test plan's cover points
-  themselves and fail a directed test whose case did not occur.
-- `make formal` is not in CI yet: the requirements add it to CI together with `coverage` and
-  `mutants`. Its last run took about 4 minutes on 8 cores (13 sby tasks, the longest prove
-  task 3 minutes, eqy 65 s); on a heavily loaded machine single prove tasks took up to
-  9.5 minutes.
+- `make coverage` and `make formal` are not yet part of `make ci`, and `make mutants` is not
+  built yet; all three belong in CI now that every unit runs at the top level. `make
+  coverage` took about 2.5 minutes on 8 cores, `make formal` about 4 minutes (13 sby tasks,
+  the longest prove task 3 minutes, eqy 65 s; on a heavily loaded machine single prove
+  tasks took up to 9.5 minutes).
+- Coverage: Verilator's line coverage does not measure continuous assignments, so
+  `ucs_element.v`, `ucs_fabric_board.v` and `ucs_fabric16.v` have no points and of
+  `ucs_decode.v` only the swap select is measured; toggle and expression coverage were not
+  measured. Cover counts are summed over all configurations, and the swap cover points
+  follow the pin, so they also count where the swap logic is not built. The deliberate
+  test-bug run is not part of the coverage run.
 - Three one-line faults survive the element bench (reset value 1 instead of 0 of the ack
   window enable, of the route-swap input flop and of the grant-valid flag). By reasoning
   they are invisible at the pins, since nothing is decided before the first frame start
   after reset; this is not yet proved by eqy or mcy.
-- Two one-line faults are caught only by unit checkers or internal invariants, not at the
-  pins: decide not blocked by a frame start, and a wrapping since-ta counter. Both are
-  probably pin-equivalent; not proved.
+- A wrapping since-ta counter is caught only by the formal harness's internal invariant and
+  the timing checker, not at the pins; probably pin-equivalent, not proved. (Decide not
+  blocked by a frame start is pin-invisible only with STRIP_ROUTE = 1; in the forward
+  variants the model scoreboard catches it.)
 - The eqy check relies on Yosys removing the tied-off swap flop (D and reset value both 0);
   the flop's value before the first clock edge is not part of the check.
 - Reset is asserted and released only between clock edges for whole cycles, in simulation
@@ -152,6 +157,13 @@ Each line: what, and why.
 - Without any reset, the element checker's in-window data and ack checks for an output wait
   until a decision with a single eligible requester has fixed that output's pointer; the
   zero checks and unit checks run from the recovery point.
+- The element bench never plans a frame start that a reset would swallow and never puts
+  ta later than ts+4; the delay line's reset is exercised only from random initial state
+  and by the fabric's reset runs, and a one-line fault there (the delay line without reset)
+  is caught only by those runs.
+- The element bench drives its plan for a fixed number of edges, so its cycle budget cannot
+  run out on a design that stops making progress; such a design fails on the scoreboard
+  instead. The fabric bench also fails a run that completes no frame for 2,000 edges.
 - `ucs_decode` and `ucs_fs_delay` have no unit checker of their own; the element checker,
   the model scoreboard and the proofs cover them.
 - The fabric's end-to-end checker accepts any winner priority allows (the exact rotation is
