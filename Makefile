@@ -49,8 +49,8 @@ summary:
 # slang fails on any warning. Verible's format lays out the inner loop of a nested for
 # without begin at the outer loop's indent, which slang's misleading-indentation check flags.
 SLANG := slang -q -Wextra -Werror -Wno-misleading-indentation
-LINT_CHECKS := $(addprefix lint.verilator.,$(VARIANTS) fabric element_tb fabric_tb formal gate_tb) \
-  $(addprefix lint.slang.,$(VARIANTS) fabric element_tb fabric_tb formal gate_tb) lint.verible
+LINT_CHECKS := $(addprefix lint.verilator.,$(VARIANTS) fabric element_tb element_fuzz_tb fabric_tb formal gate_tb) \
+  $(addprefix lint.slang.,$(VARIANTS) fabric element_tb element_fuzz_tb fabric_tb formal gate_tb) lint.verible
 lint: $(LINT_CHECKS)
 
 lint.verilator.%:
@@ -59,6 +59,8 @@ lint.verilator.fabric:
 	$(call record,$@,verilator --lint-only -Wall --assert -f rtl/fabric.f -f $(CHECKERS_F) --top-module ucs_fabric16)
 lint.verilator.element_tb:
 	$(call record,$@,verilator --lint-only -Wall --timing --assert -f rtl/element.f -f $(CHECKERS_F) -f tb/element_tb.f --top-module ucs_element_tb)
+lint.verilator.element_fuzz_tb:
+	$(call record,$@,verilator --lint-only -Wall --timing --assert -f rtl/element.f -f $(CHECKERS_F) -f tb/element_fuzz_tb.f --top-module ucs_element_fuzz_tb)
 lint.verilator.fabric_tb:
 	$(call record,$@,verilator --lint-only -Wall --timing --assert -f rtl/fabric.f -f $(CHECKERS_F) -f tb/fabric_tb.f --top-module ucs_fabric_tb)
 
@@ -75,6 +77,8 @@ lint.slang.fabric:
 	$(call record,$@,$(SLANG) -f rtl/fabric.f -f $(CHECKERS_F) --top ucs_fabric16)
 lint.slang.element_tb:
 	$(call record,$@,$(SLANG) -f rtl/element.f -f $(CHECKERS_F) -f tb/element_tb.f --top ucs_element_tb)
+lint.slang.element_fuzz_tb:
+	$(call record,$@,$(SLANG) -f rtl/element.f -f $(CHECKERS_F) -f tb/element_fuzz_tb.f --top ucs_element_fuzz_tb)
 lint.slang.fabric_tb:
 	$(call record,$@,$(SLANG) -f rtl/fabric.f -f $(CHECKERS_F) -f tb/fabric_tb.f --top ucs_fabric_tb)
 
@@ -93,7 +97,7 @@ lint.verible:
 test:
 	@mkdir -p $(RESULTS)
 	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) \
-	  tests/cases/element.list tests/cases/fabric.list
+	  tests/cases/element.list tests/cases/element_fuzz.list tests/cases/fabric.list
 
 # ---------------------------------------------------------------- elab
 # Yosys reads the whole design through slang for every top and variant and fails on any
@@ -115,7 +119,7 @@ elab.fabric:
 # fails below 90% of the lines or branches of rtl/*.v, on an exclusion without a reason or one
 # that hides a reached line, and on any checker or bench cover point never hit.
 coverage:
-	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage tests/cases/element.list tests/cases/fabric.list && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
+	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage tests/cases/element.list tests/cases/element_fuzz.list tests/cases/fabric.list && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
 
 # ---------------------------------------------------------------- formal (not in CI yet)
 # Every SymbiYosys task of the one property file (prove tasks with abc pdr, cover tasks for

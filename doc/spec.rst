@@ -514,7 +514,9 @@ the first frame start; reset mid-frame and inside the decision window; random in
 then reset; random initial state without reset, checked from the recovery point.
 
 Random streams on named fixed seeds: random frame lengths (including 1 to 3 cycles after
-``ta``), routing bytes, priorities, output acknowledgements, and injected bad input. Every
+``ta``), routing bytes, priorities, output acknowledgements, and injected bad input; and
+unconstrained pin stimulus (frame starts, resets, active bits, swap and acks at random
+edges, including resets while a frame start is in the delay line). Every
 run has a cycle budget; a run that exceeds it fails (the fabric bench also fails a run that
 completes no frame for 2,000 edges).
 

@@ -7,11 +7,12 @@ import argparse, concurrent.futures as cf, os, pathlib, re, shutil, subprocess, 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PARAMS = ("FS_DELAY", "NIBBLE_SEL", "STRIP_ROUTE", "ROUTE_SWAP_EN")
 TOPS = {"element": ("ucs_element_tb", "rtl/element.f", "tb/element_tb.f"),
-        "fabric": ("ucs_fabric_tb", "rtl/fabric.f", "tb/fabric_tb.f")}
+        "fabric": ("ucs_fabric_tb", "rtl/fabric.f", "tb/fabric_tb.f"),
+        "element_fuzz": ("ucs_element_fuzz_tb", "rtl/element.f", "tb/element_fuzz_tb.f")}
 # Verilator inlines the fabric bench's plan builders into one very large C++ function that
 # takes many minutes to optimise; unoptimised it builds in about a minute and still runs each
 # fabric test in seconds.
-CXX_OPT = {"element": [], "fabric": ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]}
+CXX_OPT = {"element": [], "element_fuzz": [], "fabric": ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]}
 # Lint and style warnings are the lint target's (Verilator -Wall there); simulation builds
 # keep every other warning fatal.
 SIM_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",

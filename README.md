@@ -54,7 +54,7 @@ missing.
 | target | what it runs | in CI |
 |---|---|---|
 | `lint` | Verilator `-Wall --lint-only` and slang on each element variant, the fabric with its checkers, both benches and the formal harness; Verible's format check on every HDL file | yes |
-| `test` | every run of `tests/cases/element.list` and `tests/cases/fabric.list` under Verilator with `--assert` and the bound checkers | yes |
+| `test` | every run of `tests/cases/element.list`, `element_fuzz.list` and `fabric.list` under Verilator with `--assert` and the bound checkers | yes |
 | `elab` | Yosys `read_slang` of each element variant, the board and the fabric; fails on any latch, combinational loop, undriven or multiply driven net | yes |
 | `coverage` | every run of both test lists rebuilt with line and cover-point coverage; fails below 90% of the lines or branches of `rtl/*.v`, on an exclusion without a reason (`tests/cases/coverage_waivers.txt`), or on a checker or bench cover point never hit | not yet |
 | `formal` | every task of `formal/ucs_element.sby` (abc pdr proofs, cover tasks) and `formal/ucs_swap_tieoff.eqy` | not yet |
@@ -77,6 +77,12 @@ source tree.
   inputs on one output) require exactly 1,000 wins each and a longest wait of 3 frames,
   measured from the design's pins; the random runs count every decision with a
   high-priority requester and require zero priority violations.
+- Element fuzz bench (`tb/ucs_element_fuzz_tb.sv`, `tests/cases/element_fuzz.list`):
+  unconstrained pins on every element configuration, 20,000 edges a run, against the same
+  model: random and held frame starts, resets at any edge (also while a frame start is in
+  the delay line), active bits in any cycle, random swap and acknowledgements. A run fails
+  on any mismatch and when it exercised too few decisions, commits, cuts or resets with a
+  frame start in flight.
 - Fabric bench (`tb/ucs_fabric_tb.sv`): the composed model predicts every fabric pin, and an
   independent end-to-end cell checker requires every delivered cell's bytes over
   [ta+8, te+6) on the output its nibbles name and nothing else. The run
@@ -158,9 +164,8 @@ Each line: what, and why.
   until a decision with a single eligible requester has fixed that output's pointer; the
   zero checks and unit checks run from the recovery point.
 - The element bench never plans a frame start that a reset would swallow and never puts
-  ta later than ts+4; the delay line's reset is exercised only from random initial state
-  and by the fabric's reset runs, and a one-line fault there (the delay line without reset)
-  is caught only by those runs.
+  ta later than ts+4; those cases run only in the fuzz bench (and in random initial state
+  and the fabric's reset runs), which has no directed cover counts of its own.
 - The element bench drives its plan for a fixed number of edges, so its cycle budget cannot
   run out on a design that stops making progress; such a design fails on the scoreboard
   instead. The fabric bench also fails a run that completes no frame for 2,000 edges.
