@@ -418,7 +418,7 @@ Units and their ports
 
 A port carries the name of the signal it connects, prefixed by the unit that drives it.
 Suffixes: ``_s1`` a stage-1 signal (one flop from the pins, or logic fed only by stage-1
-flops), ``_s2`` a stage-2 pipeline register, ``_q`` a state register, ``_d`` a register's
+flops), ``_s2`` a stage-2 pipeline register or logic fed by one, ``_q`` a state register, ``_d`` a register's
 next value, ``_dly`` the delayed frame start. Grant matrices are 16 bits, bit ``4o+i``
 meaning "input ``i`` holds output ``o``".
 

@@ -17,9 +17,9 @@ module ucs_arbiter (
   wire    [ UCS_PORTS-1:0] arb_high_req_s1;
   wire    [ UCS_PORTS-1:0] arb_eligible_s1;
   reg     [ UCS_PORTS-1:0] arb_grant_d;
-  reg     [UCS_PORT_W-1:0] arb_candidate;
-  reg                      arb_found;
-  reg     [UCS_PORT_W-1:0] arb_held_winner;
+  reg     [UCS_PORT_W-1:0] arb_candidate_s1;
+  reg                      arb_found_s1;
+  reg     [UCS_PORT_W-1:0] arb_held_winner_s2;
   integer                  offset;
   integer                  k;
 
@@ -30,13 +30,13 @@ module ucs_arbiter (
   // Round robin: first eligible input in the order last+1, last+2, last+3, last (mod 4).
   // The loop unrolls into a four-way rotating priority select, one-hot by construction.
   always @(*) begin
-    arb_grant_d = {UCS_PORTS{1'b0}};
-    arb_found   = 1'b0;
+    arb_grant_d  = {UCS_PORTS{1'b0}};
+    arb_found_s1 = 1'b0;
     for (offset = 1; offset <= UCS_PORTS; offset = offset + 1) begin
-      arb_candidate = arb_last_q + offset[UCS_PORT_W-1:0];
-      if (!arb_found && arb_eligible_s1[arb_candidate]) begin
-        arb_grant_d[arb_candidate] = 1'b1;
-        arb_found                  = 1'b1;
+      arb_candidate_s1 = arb_last_q + offset[UCS_PORT_W-1:0];
+      if (!arb_found_s1 && arb_eligible_s1[arb_candidate_s1]) begin
+        arb_grant_d[arb_candidate_s1] = 1'b1;
+        arb_found_s1                  = 1'b1;
       end
     end
   end
@@ -56,10 +56,10 @@ module ucs_arbiter (
 
   // Index of the held winner; any power-up pattern still encodes to a legal pointer.
   always @(*) begin
-    arb_held_winner = {UCS_PORT_W{1'b0}};
+    arb_held_winner_s2 = {UCS_PORT_W{1'b0}};
     for (k = 0; k < UCS_PORTS; k = k + 1) begin
       if (arb_grant_q[k]) begin
-        arb_held_winner = k[UCS_PORT_W-1:0];
+        arb_held_winner_s2 = k[UCS_PORT_W-1:0];
       end
     end
   end
@@ -69,7 +69,7 @@ module ucs_arbiter (
     if (!rst_n) begin
       arb_last_q <= UCS_ARB_LAST_RESET;
     end else if (tim_commit_s1 && arb_grant_valid_q) begin
-      arb_last_q <= arb_held_winner;
+      arb_last_q <= arb_held_winner_s2;
     end
   end
 

@@ -17,10 +17,10 @@ module ucs_dataswitch #(
 );
   `include "ucs_defs.vh"
 
-  // Bytes selected by the crossbar: stage 1 when stripping, stage 2 when forwarding.
-  wire [  UCS_BUS_W-1:0] dsw_mux_byte;
+  // Crossbar inputs (crossbar stage): the stage-1 bytes if stripping, else the forward register.
+  wire [  UCS_BUS_W-1:0] dsw_mux_byte_s2;
   // Grants qualified by the data window; outside it every output carries the idle byte.
-  wire [UCS_GRANT_W-1:0] dsw_select;
+  wire [UCS_GRANT_W-1:0] dsw_select_s2;
   reg  [  UCS_BUS_W-1:0] data_out_d;
 
   // Pure data: nothing decides on these bytes before the frame FSM has seen a frame start,
@@ -59,7 +59,7 @@ module ucs_dataswitch #(
 
   generate
     if (STRIP_ROUTE != 0) begin : g_strip
-      assign dsw_mux_byte = dsw_byte_s1;
+      assign dsw_mux_byte_s2 = dsw_byte_s1;
     end else begin : g_forward
       // One more cycle of data latency lets the routing byte itself reach the output once the
       // grant is ready; the crossbar stays behind this register because the grant is loaded at
@@ -68,11 +68,11 @@ module ucs_dataswitch #(
       always @(posedge clk) begin
         dsw_byte_s2 <= dsw_byte_s1;
       end
-      assign dsw_mux_byte = dsw_byte_s2;
+      assign dsw_mux_byte_s2 = dsw_byte_s2;
     end
   endgenerate
 
-  assign dsw_select = arb_grant_q & {UCS_GRANT_W{tim_data_en_q}};
+  assign dsw_select_s2 = arb_grant_q & {UCS_GRANT_W{tim_data_en_q}};
 
   // AND-OR crossbar: the grant matrix is one-hot per output, so OR-ing the gated bytes selects
   // the winner and yields the idle byte where no input holds the output.
@@ -83,7 +83,7 @@ module ucs_dataswitch #(
     for (o = 0; o < UCS_PORTS; o = o + 1) begin
       for (i = 0; i < UCS_PORTS; i = i + 1) begin
         data_out_d[o*UCS_BYTE_W+:UCS_BYTE_W] = data_out_d[o*UCS_BYTE_W+:UCS_BYTE_W]
-            | ({UCS_BYTE_W{dsw_select[o*UCS_PORTS+i]}} & dsw_mux_byte[i*UCS_BYTE_W+:UCS_BYTE_W]);
+            | ({UCS_BYTE_W{dsw_select_s2[o*UCS_PORTS+i]}} & dsw_mux_byte_s2[i*UCS_BYTE_W+:UCS_BYTE_W]);
       end
     end
   end
