@@ -121,6 +121,13 @@ elab.fabric:
 coverage:
 	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage tests/cases/element.list tests/cases/element_fuzz.list tests/cases/fabric.list && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
 
+# ---------------------------------------------------------------- mutants (not in CI yet)
+# Thirty one-line RTL faults (deliberate test bugs, applied to copies under build/mutants/), each
+# run against the test tests/cases/mutants.tsv names; a fault marked equivalent is re-proved by
+# eqy on every run. Fails on a survivor, an error, or more than two waivers.
+mutants:
+	$(call record,mutants,$(PYTHON) tb/run_mutants.py --build $(BUILD)/mutants)
+
 # ---------------------------------------------------------------- formal (not in CI yet)
 # Every SymbiYosys task of the one property file (prove tasks with abc pdr, cover tasks for
 # reachability) and the eqy check of the swap tie-off; a fail, unknown or time-out fails.

@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""Applies each one-line fault of tests/cases/mutants.tsv (deliberate test bugs) to a copy of the
+tree and runs the row's test on the copy, or re-runs eqy for a fault marked equivalent.
+"""
+import argparse, concurrent.futures as cf, os, pathlib, re, shutil, subprocess, sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import run_tests as rt  # noqa: E402
+
+ROOT = rt.ROOT
+TABLE = ROOT / "tests/cases/mutants.tsv"
+MAX_WAIVED = 2
+ROWS, CONTROL_ROWS = 30, 15
+STATUS = re.compile(r"^(killed|equivalent|waived: \S.*)$")
+EQY_LIMIT_S = 900
+# Only the bench's own checks count as a kill: its failure line (model scoreboard, cycle
+# watchdog, test checks) or a bound checker or bench assertion. A crash or time-out does not.
+ASSERT_MARK = re.compile(r"Assertion failed")
+
+
+def read_table():
+    rows = []
+    for line in rt.read_lines(TABLE):
+        fields = line.split("\t")
+        if fields[0] == "id":
+            continue
+        if len(fields) != 9 or not STATUS.match(fields[8]) or fields[3] not in ("control", "data"):
+            sys.exit(f"unparsed table line: {line}")
+        keys = ("id", "file", "line", "cls", "old", "new", "cfg", "test", "status")
+        rows.append(dict(zip(keys, fields)))
+    return rows
+
+
+def listed_runs():
+    """Runs of the test lists that must pass on the real RTL (expected failures excluded)."""
+    runs = set()
+    for lst in ("tests/cases/element.list", "tests/cases/fabric.list"):
+        for line in rt.read_lines(ROOT / lst):
+            if "expect=fail" not in line.split() and "xfail" not in line.split():
+                runs.add(" ".join(line.split()))
+    return runs
+
+
+def entry(row, build_dir):
+    test, seed, *extra = row["test"].split()
+    return {"cfg": row["cfg"], "test": test, "seed": seed, "extra": extra, "expect_fail": False}, build_dir
+
+
+def mutate(row, out):
+    """Copies rtl/ and tb/ to out/src and replaces the old text on the row's line only."""
+    src = out / "src"
+    shutil.rmtree(out, ignore_errors=True)
+    for part in ("rtl", "tb"):
+        shutil.copytree(ROOT / part, src / part)
+    target = src / row["file"]
+    lines = target.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].count(row["old"]) != 1:
+        return None, f"old text not found once on {row['file']}:{row['line']}"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    target.write_text("\n".join(lines))
+    return src, ""
+
+
+def build_copy(src, cfg_name, cfg, out):
+    top, rtl_f, tb_f = rt.TOPS[cfg["bench"]]
+    cmd = ["verilator", *rt.SIM_FLAGS, "-j", "2", "--top-module", top, "--Mdir", str(out / "obj"),
+           "-o", str(out / cfg_name / "sim"), "-f", rtl_f, "-f", "rtl/checkers/checkers.f", "-f", tb_f]
+    cmd += [f"-G{p}={v}" for p, v in zip(rt.PARAMS, cfg["params"])] + rt.CXX_OPT[cfg["bench"]]
+    (out / cfg_name).mkdir(parents=True, exist_ok=True)
+    proc = subprocess.run(cmd, cwd=src, capture_output=True, text=True)
+    (out / "build.log").write_text(proc.stdout + proc.stderr)
+    shutil.rmtree(out / "obj", ignore_errors=True)  # the simulator binary lives outside it
+    return proc.returncode == 0
+
+
+def expand(flist, tree):
+    """A file list as absolute paths under tree, so that each side of eqy reads its own tree."""
+    args = []
+    for item in rt.read_lines(tree / flist):
+        if item.startswith("+incdir+"):
+            args.append(f"-I {tree / item[len('+incdir+'):]}")
+        elif item.startswith("-f "):
+            args += expand(item[3:].strip(), tree)
+        else:
+            args.append(str(tree / item))
+    return args
+
+
+def eqy_proof(row, src, cfg, out):
+    """Gold: the unmodified top at the row's parameters; gate: the same top from the copy. Nets
+    without a load are purged on both sides, so only what reaches a pin or a flop is compared.
+    Only the k-induction strategy is used: eqy's sat strategy, which lets an undefined gold value
+    match anything, passed a non-equivalent copy in a negative control."""
+    top = row["test"].split()[1]
+    flist = "rtl/fabric.f" if cfg["bench"] == "fabric" else "rtl/element.f"
+    params = " ".join(f"-G {p}={v}" for p, v in zip(rt.PARAMS, cfg["params"]))
+    side = lambda tree: (f"read_slang {' '.join(expand(flist, tree))} --top {top} {params}\n"
+                         f"prep -flatten -top {top}\nopt_clean -purge\n")
+    (out / "mutant.eqy").write_text(
+        f"[gold]\n{side(ROOT)}\n[gate]\n{side(src)}\n"
+        "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc yices\n")
+    try:
+        proc = subprocess.run(["eqy", "-f", "-d", str(out / "eqy"), str(out / "mutant.eqy")],
+                              cwd=out, capture_output=True, text=True, timeout=EQY_LIMIT_S,
+                              env={**os.environ, "TMPDIR": "/tmp"})
+        log = proc.stdout + proc.stderr
+    except subprocess.TimeoutExpired:
+        return "error", "eqy time-out"
+    (out / "eqy.log").write_text(log)
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in log:
+        return "equivalent", "eqy proved the copy equivalent to the real top"
+    if "Failed to prove equivalence" in log:
+        return "survived", f"eqy found no proof: {out / 'eqy.log'}"
+    return "error", f"eqy did not decide: {out / 'eqy.log'}"
+
+
+def judge(row, build_dir, configs, baseline):
+    out = build_dir / row["id"]
+    src, why = mutate(row, out)
+    if src is None:
+        return "error", why
+    cfg = configs.get(row["cfg"])
+    if cfg is None:
+        return "error", f"unknown configuration {row['cfg']}"
+    if row["status"] == "equivalent":
+        if not row["test"].startswith("eqy "):
+            return "error", "an equivalent row names its eqy top as 'eqy <top>'"
+        return eqy_proof(row, src, cfg, out)
+    if not baseline.get(row["cfg"] + " " + row["test"], False):
+        return "error", "the row's test does not pass on the real RTL"
+    if not build_copy(src, row["cfg"], cfg, out):
+        return "error", f"build failed (not a kill): {out / 'build.log'}"
+    _, log = rt.run(*entry(row, out))
+    (out / "run.log").write_text(log)
+    test = row["test"].split()[0]
+    if "wall-clock time-out" in log:
+        return "error", "wall-clock time-out (not a kill)"
+    failed = re.search(rf"^TEST FAILED {re.escape(test)}\b.*$", log, re.M)
+    asserted = next((l for l in log.splitlines() if ASSERT_MARK.search(l)), None)
+    if failed or asserted:
+        return "killed", (failed.group(0) if failed else asserted).strip()[:120]
+    if re.search(rf"^TEST PASSED {re.escape(test)}\s*$", log, re.M):
+        return ("waived", row["status"]) if row["status"].startswith("waived") else ("survived", "test passed")
+    return "error", f"no verdict from the bench (crash?): {out / 'run.log'}"
+
+
+def run_baseline(rows, build_dir, configs, runs, pool):
+    """Each named test must pass on the unmodified tree, or its kills mean nothing."""
+    wanted = sorted({r["cfg"] + " " + r["test"] for r in rows if r["status"] != "equivalent"})
+    ok = {}
+    base = build_dir / "baseline"
+    cfgs = sorted({w.split()[0] for w in wanted})
+    built = dict(zip(cfgs, pool.map(lambda c: rt.build(c, configs[c], base)[0] if c in configs else False, cfgs)))
+    todo = [w for w in wanted if built[w.split()[0]] and w in runs]
+    for w in wanted:
+        if w not in runs:
+            print(f"not a run of the test lists: {w}")
+    results = pool.map(lambda w: rt.run(*entry({"cfg": w.split()[0], "test": " ".join(w.split()[1:])}, base)), todo)
+    for w, (passed, _) in zip(todo, results):
+        ok[w] = passed
+        if not passed:
+            print(f"baseline run fails on the real RTL: {w}")
+    return ok
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build", type=pathlib.Path, default=ROOT / "build/mutants")
+    ap.add_argument("ids", nargs="*")
+    args = ap.parse_args()
+    build_dir = args.build.resolve()
+    table = read_table()
+    if not args.ids and (len(table) != ROWS or sum(r["cls"] == "control" for r in table) != CONTROL_ROWS):
+        sys.exit(f"the table must hold {ROWS} rows, {CONTROL_ROWS} of them in control logic")
+    rows = [r for r in table if not args.ids or r["id"] in args.ids]
+    if not rows:
+        sys.exit("no mutant rows")
+    configs = rt.read_configs()
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
+        # Longest first: the eqy proofs start at once, the fabric builds before the element ones.
+        proofs = {r["id"]: pool.submit(judge, r, build_dir, configs, {})
+                  for r in rows if r["status"] == "equivalent"}
+        baseline = run_baseline(rows, build_dir, configs, listed_runs(), pool)
+        sims = sorted((r for r in rows if r["id"] not in proofs),
+                      key=lambda r: configs.get(r["cfg"], {}).get("bench") != "fabric")
+        done = dict(zip((r["id"] for r in sims), pool.map(lambda r: judge(r, build_dir, configs, baseline), sims)))
+        done.update({k: f.result() for k, f in proofs.items()})
+    verdicts = [done[r["id"]] for r in rows]
+    counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "error"), 0)
+    for row, (verdict, detail) in zip(rows, verdicts):
+        counts[verdict] += 1
+        print(f"{row['id']:4} {verdict:10} {row['cls']:7} {row['file']}:{row['line']:<4} "
+              f"{row['cfg']:8} {row['test']:22} {detail}")
+    print(f"{len(rows)} mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['survived']} survived, {counts['error']} errors")
+    ok = counts["survived"] == 0 and counts["error"] == 0 and counts["waived"] <= MAX_WAIVED
+    sys.exit(0 if ok else 1)
+
+
+if __name__ == "__main__":
+    main()
