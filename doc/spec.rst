@@ -497,6 +497,8 @@ module body.
    swap logic vanishes when tied off                      eqy                      ``make formal``
    bound SVA twins of the properties                      Verilator ``--assert``   ``make test``
    90% of RTL lines and branches, every cover point hit   Verilator coverage data  ``make coverage``
+   30 one-line RTL faults each caught, or proved          faults on copies, eqy    ``make mutants``
+   equivalent (at most two waived)
    no latch, loop, undriven or multiply driven net        Yosys read_slang         ``make elab``
    Verilator -Wall, slang, Verible format                 lint                     ``make lint``
    500 MHz on ASAP7, slow and fast corners                OpenROAD flow            ``make pnr``

@@ -159,6 +159,7 @@ def main():
         sys.exit(0 if summary(args.results) else 1)
     # Stays FAIL unless the runner gets to its end, so a crash can never leave CI green.
     record(args.results, "test.runner", "FAIL", "", "the runner did not finish")
+    (args.results / "metrics.txt").unlink(missing_ok=True)
     configs = read_configs()
     entries, seen = [], set()
     ok_all = True
@@ -166,7 +167,8 @@ def main():
         for number, line in enumerate(read_lines(ROOT / lst), 1):
             fields = line.split()
             flags = fields[3:]
-            bad = [f for f in flags if not (f.startswith("+") or f == "xfail" or f.startswith("expect=fail:"))]
+            bad = [f for f in flags if not (f.startswith("+") or f == "xfail"
+                                            or (f.startswith("expect=fail:") and len(f) > len("expect=fail:")))]
             if len(fields) < 3 or bad:
                 record(args.results, f"test.list.{pathlib.Path(lst).stem}.{number}", "FAIL", line,
                        "unparsed test-list line: " + line)

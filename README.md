@@ -57,6 +57,7 @@ missing.
 | `test` | every run of `tests/cases/element.list`, `element_fuzz.list` and `fabric.list` under Verilator with `--assert` and the bound checkers | yes |
 | `elab` | Yosys `read_slang` of each element variant, the board and the fabric; fails on any latch, combinational loop, undriven or multiply driven net | yes |
 | `coverage` | every run of both test lists rebuilt with line and cover-point coverage; fails below 90% of the lines or branches of `rtl/*.v`, on an exclusion without a reason (`tests/cases/coverage_waivers.txt`), or on a checker or bench cover point never hit | not yet |
+| `mutants` | the thirty one-line RTL faults of `tests/cases/mutants.tsv` (deliberate test bugs, each applied to a copy under `build/mutants/`), each run against the test the table names; a fault marked equivalent is re-proved by eqy; fails on a survivor, an error or more than two waivers | not yet |
 | `formal` | every task of `formal/ucs_element.sby` (abc pdr proofs, cover tasks) and `formal/ucs_swap_tieoff.eqy` | not yet |
 | `pnr` | the stock OpenROAD flow on ASAP7 for `ucs_element` (front variant) and `ucs_fabric16`, `flow/check_reports.py`, the gate-level reset check | release only |
 
@@ -118,6 +119,7 @@ indicative only.
 | routed element netlist from X in Icarus: outputs known after reset | yes | yes | `make pnr` |
 | RTL line / branch coverage over both test lists | 100% (111 lines) / 100% (45 branch arms), no exclusions | 90% / 90% | `make coverage` |
 | cover points: checker `cover property` points / bench cover counts hit | 52 of 52 / 46 of 46 | all | `make coverage` |
+| one-line RTL faults (15 control, 15 data, drawn once with shuf) | 29 killed, 1 proved equivalent (eqy), 0 waived, 0 survived | no survivor, at most 2 waived | `make mutants` |
 
 What the proofs contain (`formal/ucs_element_props.sv`, one property file for every task,
 one-expression assertions on monitor logic that recomputes frame timing, decode and round
@@ -137,27 +139,35 @@ Each line: what, and why.
   [ta+5, ts+8). This follows from the element's ack table applied per element (the
   specification, section "The 16x16 fabric"); a port controller takes its acknowledgement
   from [ta+10, te+3).
-- `make coverage` and `make formal` are not yet part of `make ci`, and `make mutants` is not
-  built yet; all three belong in CI now that every unit runs at the top level. `make
-  coverage` took about 2.5 minutes on 8 cores, `make formal` about 4 minutes (13 sby tasks,
-  the longest prove task 3 minutes, eqy 65 s; on a heavily loaded machine single prove
-  tasks took up to 9.5 minutes).
+- `make coverage`, `make formal` and `make mutants` are not yet part of `make ci`; they
+  belong in CI now that every unit runs at the top level. On 8 cores shared with a layout
+  run, `make formal` took 13 minutes (13 sby tasks in 3 minutes, the longest prove task
+  2.9 minutes; eqy 10 minutes with the sby strategy alone); `make coverage` took about
+  2.5 minutes and `make mutants` about 8.5 minutes on a less loaded machine.
+- Mutants: every element fault was caught by a bound checker, which fires before the model
+  scoreboard, so whether the scoreboard alone would catch each was not measured. 13 of the
+  30 drawn lines are fabric wiring, because most data lines of the RTL are. The candidate
+  list and the seed file of the draw are not committed; the table header gives the rule
+  and the commands.
 - Coverage: Verilator's line coverage does not measure continuous assignments, so
   `ucs_element.v`, `ucs_fabric_board.v` and `ucs_fabric16.v` have no points and of
   `ucs_decode.v` only the swap select is measured; toggle and expression coverage were not
   measured. Cover counts are summed over all configurations, and the swap cover points
   follow the pin, so they also count where the swap logic is not built. The deliberate
   test-bug run is not part of the coverage run.
-- Three one-line faults survive the element bench (reset value 1 instead of 0 of the ack
-  window enable, of the route-swap input flop and of the grant-valid flag). By reasoning
-  they are invisible at the pins, since nothing is decided before the first frame start
-  after reset; this is not yet proved by eqy or mcy.
+- Outside the mutants table, an earlier probe found two one-line faults that the element
+  bench does not catch: reset value 1 instead of 0 of the ack window enable and of the
+  route-swap input flop. By reasoning they are invisible at the pins, since nothing is
+  decided before the first frame start after reset; not proved by eqy or mcy.
 - A wrapping since-ta counter is caught only by the formal harness's internal invariant and
   the timing checker, not at the pins; probably pin-equivalent, not proved. (Decide not
   blocked by a frame start is pin-invisible only with STRIP_ROUTE = 1; in the forward
   variants the model scoreboard catches it.)
 - The eqy check relies on Yosys removing the tied-off swap flop (D and reset value both 0);
-  the flop's value before the first clock edge is not part of the check.
+  the flop's value before the first clock edge is not part of the check. Both eqy checks
+  decide with the sby strategy (k-induction) only: eqy's sat strategy proved a
+  non-equivalent probe equivalent. A probe with the swap pin tied high in gold was shown
+  not equivalent.
 - Reset is asserted and released only between clock edges for whole cycles, in simulation
   and in the proofs; a reset pulse inside a cycle is not exercised.
 - Without any reset, the element checker's in-window data and ack checks for an output wait
