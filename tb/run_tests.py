@@ -112,10 +112,11 @@ def run(entry, build_dir, cov_data=None):
     return ok, log
 
 
-def record(results, name, status, log, detail=""):
+def record(results, name, status, log, detail="", quiet=False):
     (results / f"{name}.log").write_text(log)
     (results / f"{name}.result").write_text(f"{status} {detail}".strip() + "\n")
-    print(f"{status:5} {name} {detail}".rstrip(), flush=True)
+    if not quiet:
+        print(f"{status:5} {name} {detail}".rstrip(), flush=True)
 
 
 def summary(results):
@@ -158,7 +159,7 @@ def main():
     if args.summary:
         sys.exit(0 if summary(args.results) else 1)
     # Stays FAIL unless the runner gets to its end, so a crash can never leave CI green.
-    record(args.results, "test.runner", "FAIL", "", "the runner did not finish")
+    record(args.results, "test.runner", "FAIL", "", "the runner did not finish", quiet=True)
     (args.results / "metrics.txt").unlink(missing_ok=True)
     configs = read_configs()
     entries, seen = [], set()

@@ -99,7 +99,7 @@ source tree.
 ### Figures
 
 Figures below are what the named target printed on this tree (`make ci` from a clean clone:
-196 checks, about 2 minutes on 8 cores); the machine is shared, so wall-clock times are
+209 checks, about 3 minutes on 8 cores); the machine is shared, so wall-clock times are
 indicative only.
 
 | figure | value | target | measured by |
