@@ -14,6 +14,7 @@ RTL_V := $(wildcard rtl/*.v)
 HDL_FILES := $(RTL_V) rtl/include/ucs_defs.vh $(wildcard rtl/checkers/*.sv) \
   $(wildcard tb/*.sv) $(wildcard formal/*.sv) $(wildcard tb/gate/*.v)
 CHECKERS_F := rtl/checkers/checkers.f
+TEST_LISTS := tests/cases/element.list tests/cases/element_fuzz.list tests/cases/fabric.list
 
 # Element variants linted and elaborated: name and FS_DELAY NIBBLE_SEL STRIP_ROUTE ROUTE_SWAP_EN
 VARIANTS := original front back fwd0 nib1 swap0
@@ -96,8 +97,7 @@ lint.verible:
 # Every run of the element and fabric test lists, with assertions and the bound checkers on.
 test:
 	@mkdir -p $(RESULTS)
-	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) \
-	  tests/cases/element.list tests/cases/element_fuzz.list tests/cases/fabric.list
+	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) $(TEST_LISTS)
 
 # ---------------------------------------------------------------- elab
 # Yosys reads the whole design through slang for every top and variant and fails on any
@@ -119,7 +119,7 @@ elab.fabric:
 # fails below 90% of the lines or branches of rtl/*.v, on an exclusion without a reason or one
 # that hides a reached line, and on any checker or bench cover point never hit.
 coverage:
-	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage tests/cases/element.list tests/cases/element_fuzz.list tests/cases/fabric.list && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
+	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage $(TEST_LISTS) && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
 
 # ---------------------------------------------------------------- mutants (not in CI yet)
 # Thirty one-line RTL faults (deliberate test bugs, applied to copies under build/mutants/), each

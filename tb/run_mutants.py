@@ -36,7 +36,8 @@ def listed_runs():
     runs = set()
     for lst in ("tests/cases/element.list", "tests/cases/fabric.list"):
         for line in rt.read_lines(ROOT / lst):
-            if "expect=fail" not in line.split() and "xfail" not in line.split():
+            flags = line.split()[3:]
+            if not any(f.startswith("expect=fail") or f == "xfail" for f in flags):
                 runs.add(" ".join(line.split()))
     return runs
 
@@ -63,15 +64,10 @@ def mutate(row, out):
 
 
 def build_copy(src, cfg_name, cfg, out):
-    top, rtl_f, tb_f = rt.TOPS[cfg["bench"]]
-    cmd = ["verilator", *rt.SIM_FLAGS, "-j", "2", "--top-module", top, "--Mdir", str(out / "obj"),
-           "-o", str(out / cfg_name / "sim"), "-f", rtl_f, "-f", "rtl/checkers/checkers.f", "-f", tb_f]
-    cmd += [f"-G{p}={v}" for p, v in zip(rt.PARAMS, cfg["params"])] + rt.CXX_OPT[cfg["bench"]]
     (out / cfg_name).mkdir(parents=True, exist_ok=True)
-    proc = subprocess.run(cmd, cwd=src, capture_output=True, text=True)
-    (out / "build.log").write_text(proc.stdout + proc.stderr)
+    ok = rt.verilate(src, cfg, out / "obj", out / cfg_name / "sim", out / "build.log")
     shutil.rmtree(out / "obj", ignore_errors=True)  # the simulator binary lives outside it
-    return proc.returncode == 0
+    return ok
 
 
 def expand(flist, tree):

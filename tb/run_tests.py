@@ -74,17 +74,24 @@ def build(name, cfg, build_dir, coverage=False):
         if old not in text:
             return False, f"patch text not found in {rel}: {old}"
         target.write_text(text.replace(old, new))
+    ok = verilate(src, cfg, out / "obj", out / "sim", out / "build.log", coverage)
+    return ok, f"build log: {out / 'build.log'}"
+
+
+def verilate(src, cfg, obj_dir, sim, log, coverage=False):
+    """Builds the configuration's bench from the tree at src into the simulator sim."""
     top, rtl_f, tb_f = TOPS[cfg["bench"]]
-    cmd = ["verilator", *SIM_FLAGS, "-j", "2", "--top-module", top, "--Mdir", str(out / "obj"),
-           "-o", str(out / "sim"), "-f", rtl_f, "-f", "rtl/checkers/checkers.f", "-f", tb_f]
+    cmd = ["verilator", *SIM_FLAGS, "-j", "2", "--top-module", top, "--Mdir", str(obj_dir),
+           "-o", str(sim), "-f", rtl_f, "-f", "rtl/checkers/checkers.f", "-f", tb_f]
     cmd += [f"-G{p}={v}" for p, v in zip(PARAMS, cfg["params"])] + CXX_OPT[cfg["bench"]]
     if coverage:
-        (out / "main.cpp").write_text(COV_MAIN.format(top=top))
+        main_cpp = pathlib.Path(sim).parent / "main.cpp"
+        main_cpp.write_text(COV_MAIN.format(top=top))
         at = cmd.index("--binary")
-        cmd[at:at + 1] = ["--cc", "--exe", "--build", *COV_FLAGS, str(out / "main.cpp")]
+        cmd[at:at + 1] = ["--cc", "--exe", "--build", *COV_FLAGS, str(main_cpp)]
     proc = subprocess.run(cmd, cwd=src, capture_output=True, text=True)
-    (out / "build.log").write_text(proc.stdout + proc.stderr)
-    return proc.returncode == 0, f"build log: {out / 'build.log'}"
+    pathlib.Path(log).write_text(proc.stdout + proc.stderr)
+    return proc.returncode == 0
 
 
 def run(entry, build_dir, cov_data=None):
