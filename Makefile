@@ -11,10 +11,24 @@ PYTHON ?= python3
 export PYTHONDONTWRITEBYTECODE := 1
 
 RTL_V := $(wildcard rtl/*.v)
-HDL_FILES := $(RTL_V) rtl/include/ucs_defs.vh $(wildcard rtl/checkers/*.sv) \
-  $(wildcard tb/*.sv) $(wildcard formal/*.sv) $(wildcard tb/gate/*.v)
+HDL_FILES := $(RTL_V) $(wildcard rtl/include/*.vh rtl/checkers/*.sv tb/*.sv tb/*/*.sv tb/*/*.v \
+  formal/*.sv)
 CHECKERS_F := rtl/checkers/checkers.f
-TEST_LISTS := tests/cases/element.list tests/cases/element_fuzz.list tests/cases/fabric.list
+# The released element and fabric's test lists (also the coverage and mutants runs), then
+# every companion block's tests/cases/<block>*.list.
+RELEASED_LISTS := tests/cases/element.list tests/cases/element_fuzz.list tests/cases/fabric.list
+TEST_LISTS := $(RELEASED_LISTS) $(filter-out $(RELEASED_LISTS),$(wildcard tests/cases/*.list))
+
+# Companion blocks: each tests/cases/<block>.configs names its RTL tops ("top <module> <file
+# list> [NAME=VALUE ...]") and its benches ("bench <name> <top> <RTL list> <bench list>
+# <checker list> [cxx=O0]"); every top is linted and elaborated, every bench linted.
+CFG_FILES := $(wildcard tests/cases/*.configs)
+BLOCK_TOPS := $(shell awk '$$1=="top"{print $$2}' $(CFG_FILES) /dev/null)
+BLOCK_BENCHES := $(shell awk '$$1=="bench"{print $$2}' $(CFG_FILES) /dev/null)
+top_field = $(shell awk -v t=$(1) '$$1=="top" && $$2==t {print $$$(2)}' $(CFG_FILES))
+top_gflags = $(shell awk -v t=$(1) '$$1=="top" && $$2==t {for (i=4; i<=NF; i++) printf "-G%s ", $$i}' $(CFG_FILES))
+bench_field = $(shell awk -v b=$(1) '$$1=="bench" && $$2==b {print $$$(2)}' $(CFG_FILES))
+bench_args = -f $(call bench_field,$(1),4) -f $(call bench_field,$(1),6) -f $(call bench_field,$(1),5)
 
 # Element variants linted and elaborated: name and FS_DELAY NIBBLE_SEL STRIP_ROUTE ROUTE_SWAP_EN
 VARIANTS := original front back fwd0 nib1 swap0
@@ -51,8 +65,19 @@ summary:
 # without begin at the outer loop's indent, which slang's misleading-indentation check flags.
 SLANG := slang -q -Wextra -Werror -Wno-misleading-indentation
 LINT_CHECKS := $(addprefix lint.verilator.,$(VARIANTS) fabric element_tb element_fuzz_tb fabric_tb formal gate_tb) \
-  $(addprefix lint.slang.,$(VARIANTS) fabric element_tb element_fuzz_tb fabric_tb formal gate_tb) lint.verible
+  $(addprefix lint.slang.,$(VARIANTS) fabric element_tb element_fuzz_tb fabric_tb formal gate_tb) lint.verible \
+  $(addprefix lint.verilator.top.,$(BLOCK_TOPS)) $(addprefix lint.slang.top.,$(BLOCK_TOPS)) \
+  $(addprefix lint.verilator.tb.,$(BLOCK_BENCHES)) $(addprefix lint.slang.tb.,$(BLOCK_BENCHES))
 lint: $(LINT_CHECKS)
+
+lint.verilator.top.%:
+	$(call record,$@,verilator --lint-only -Wall -f $(call top_field,$*,3) --top-module $* $(call top_gflags,$*))
+lint.slang.top.%:
+	$(call record,$@,$(SLANG) -f $(call top_field,$*,3) --top $* $(call top_gflags,$*))
+lint.verilator.tb.%:
+	$(call record,$@,verilator --lint-only -Wall --timing --assert $(call bench_args,$*) --top-module $(call bench_field,$*,3))
+lint.slang.tb.%:
+	$(call record,$@,$(SLANG) $(call bench_args,$*) --top $(call bench_field,$*,3))
 
 lint.verilator.%:
 	$(call record,$@,verilator --lint-only -Wall -f rtl/element.f --top-module ucs_element $(call gflags,$*))
@@ -94,19 +119,25 @@ lint.verible:
 	$(call record,$@,rc=0; for f in $(HDL_FILES); do verible-verilog-format --verify $$f || { echo "needs formatting: $$f"; rc=1; }; done; exit $$rc)
 
 # ---------------------------------------------------------------- test
-# Every run of the element and fabric test lists, with assertions and the bound checkers on.
+# Every run of every test list, with assertions and the bound checkers on; test-<block> runs
+# one block's lists (tests/cases/<block>*.list).
 test:
 	@mkdir -p $(RESULTS)
 	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) $(TEST_LISTS)
+test-%:
+	@mkdir -p $(RESULTS)
+	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) $(wildcard tests/cases/$**.list)
 
 # ---------------------------------------------------------------- elab
 # Yosys reads the whole design through slang for every top and variant and fails on any
 # latch, combinational loop, undriven or multiply driven net.
-ELAB_CHECKS := $(addprefix elab.,$(VARIANTS) board fabric)
+ELAB_CHECKS := $(addprefix elab.,$(VARIANTS) board fabric) $(addprefix elab.top.,$(BLOCK_TOPS))
 elab: $(ELAB_CHECKS)
 elab_script = read_slang -f $(1) --top $(2) $(3); hierarchy -check -top $(2); proc; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; flatten; opt_clean; check -assert
 
+elab.top.%:
+	$(call record,$@,TMPDIR=/tmp yosys -q -p '$(call elab_script,$(call top_field,$*,3),$*,$(call top_gflags,$*))')
 elab.%:
 	$(call record,$@,TMPDIR=/tmp yosys -q -p '$(call elab_script,rtl/element.f,ucs_element,$(call slang_gflags,$*))')
 elab.board:
@@ -119,7 +150,7 @@ elab.fabric:
 # fails below 90% of the lines or branches of rtl/*.v, on an exclusion without a reason or one
 # that hides a reached line, and on any checker or bench cover point never hit.
 coverage:
-	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage $(TEST_LISTS) && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
+	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage $(RELEASED_LISTS) && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
 
 # ---------------------------------------------------------------- mutants (not in CI yet)
 # Thirty one-line RTL faults (deliberate test bugs, applied to copies under build/mutants/), each
@@ -131,12 +162,14 @@ mutants:
 # ---------------------------------------------------------------- formal (not in CI yet)
 # Every SymbiYosys task of the one property file (prove tasks with abc pdr, cover tasks for
 # reachability) and the eqy check of the swap tie-off; a fail, unknown or time-out fails.
-FORMAL_CHECKS := formal.sby formal.eqy
+# Every formal/<name>.sby and formal/<name>.eqy is one check, formal.sby.<name> or formal.eqy.<name>.
+FORMAL_CHECKS := $(patsubst formal/%.sby,formal.sby.%,$(wildcard formal/*.sby)) \
+  $(patsubst formal/%.eqy,formal.eqy.%,$(wildcard formal/*.eqy))
 formal: $(FORMAL_CHECKS)
-formal.sby:
-	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp sby -f -j $$(nproc) --prefix $(BUILD)/formal/ucs_element formal/ucs_element.sby)
-formal.eqy:
-	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp eqy -f -d $(BUILD)/formal/ucs_swap_tieoff formal/ucs_swap_tieoff.eqy)
+formal.sby.%:
+	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp sby -f -j $$(nproc) --prefix $(BUILD)/formal/$* formal/$*.sby)
+formal.eqy.%:
+	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp eqy -f -d $(BUILD)/formal/$* formal/$*.eqy)
 
 # ---------------------------------------------------------------- pnr (release, outside CI)
 # The stock OpenROAD flow on ASAP7 for each block, then flow/check_reports.py (routed nets,

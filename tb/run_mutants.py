@@ -90,7 +90,7 @@ def eqy_proof(row, src, cfg, out):
     match anything, passed a non-equivalent copy in a negative control."""
     top = row["test"].split()[1]
     flist = "rtl/fabric.f" if cfg["bench"] == "fabric" else "rtl/element.f"
-    params = " ".join(f"-G {p}={v}" for p, v in zip(rt.PARAMS, cfg["params"]))
+    params = " ".join(f"-G {p}" for p in cfg["gparams"])
     side = lambda tree: (f"read_slang {' '.join(expand(flist, tree))} --top {top} {params}\n"
                          f"prep -flatten -top {top}\nopt_clean -purge\n")
     (out / "mutant.eqy").write_text(

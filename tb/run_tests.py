@@ -5,14 +5,14 @@ with --summary it counts the recorded results, with --coverage it keeps every ru
 import argparse, concurrent.futures as cf, os, pathlib, re, shutil, subprocess, sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+# Positional parameters of the element benches' configuration lines; other benches name theirs.
 PARAMS = ("FS_DELAY", "NIBBLE_SEL", "STRIP_ROUTE", "ROUTE_SWAP_EN")
-TOPS = {"element": ("ucs_element_tb", "rtl/element.f", "tb/element_tb.f"),
-        "fabric": ("ucs_fabric_tb", "rtl/fabric.f", "tb/fabric_tb.f"),
-        "element_fuzz": ("ucs_element_fuzz_tb", "rtl/element.f", "tb/element_fuzz_tb.f")}
-# Verilator inlines the fabric bench's plan builders into one very large C++ function that
-# takes many minutes to optimise; unoptimised it builds in about a minute and still runs each
-# fabric test in seconds.
-CXX_OPT = {"element": [], "element_fuzz": [], "fabric": ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]}
+# Configuration files: the element and fabric's, then one per companion block.
+CONFIG_FILES = ("tests/cases/configs.list", "tests/cases/*.configs")
+# A bench line's cxx=O0 builds without C++ optimisation: Verilator inlines the fabric bench's
+# plan builders into one very large C++ function that takes many minutes to optimise;
+# unoptimised it builds in about a minute and still runs each fabric test in seconds.
+CXX_O0 = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
 # Lint and style warnings are the lint target's (Verilator -Wall there); simulation builds
 # keep every other warning fatal.
 SIM_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
@@ -49,12 +49,44 @@ def read_lines(path):
             yield line
 
 
+def config_files():
+    files = []
+    for pattern in CONFIG_FILES:
+        files += sorted(ROOT.glob(pattern))
+    return files
+
+
+def read_benches():
+    """Bench lines: bench <name> <top> <rtl file list> <bench file list> <checker file list> [cxx=O0]."""
+    benches = {}
+    for path in config_files():
+        for line in read_lines(path):
+            fields = line.split()
+            if fields[0] != "bench":
+                continue  # configuration and "top" lines (the Makefile's lint and elab list)
+            if len(fields) not in (6, 7) or fields[1] in benches or fields[6:] not in ([], ["cxx=O0"]):
+                sys.exit(f"unparsed or repeated bench line in {path.name}: {line}")
+            benches[fields[1]] = {"top": fields[2], "rtl_f": fields[3], "tb_f": fields[4],
+                                  "chk_f": fields[5], "cxx": CXX_O0 if fields[6:] else []}
+    return benches
+
+
 def read_configs():
+    """Configuration lines: <name> <bench> <parameters> [patch=<file>:<old>:<new>]. Element
+    benches give their four parameters by position, other benches as NAME=VALUE."""
     configs = {}
-    for line in read_lines(ROOT / "tests/cases/configs.list"):
-        head, _, patch = line.partition("patch=")
-        fields = head.split()
-        configs[fields[0]] = {"bench": fields[1], "params": fields[2:], "patch": patch.strip()}
+    for path in config_files():
+        for line in read_lines(path):
+            head, _, patch = line.partition("patch=")
+            fields = head.split()
+            if fields[0] in ("bench", "top"):
+                continue
+            if len(fields) < 2 or fields[0] in configs:
+                sys.exit(f"unparsed or repeated configuration line in {path.name}: {line}")
+            named = all("=" in f for f in fields[2:])
+            gparams = fields[2:] if named else [f"{p}={v}" for p, v in zip(PARAMS, fields[2:])]
+            configs[fields[0]] = {"bench": fields[1], "params": fields[2:], "gparams": gparams,
+                                  "patch": patch.strip()}
     return configs
 
 
@@ -80,10 +112,11 @@ def build(name, cfg, build_dir, coverage=False):
 
 def verilate(src, cfg, obj_dir, sim, log, coverage=False):
     """Builds the configuration's bench from the tree at src into the simulator sim."""
-    top, rtl_f, tb_f = TOPS[cfg["bench"]]
+    bench = read_benches()[cfg["bench"]]
+    top = bench["top"]
     cmd = ["verilator", *SIM_FLAGS, "-j", "2", "--top-module", top, "--Mdir", str(obj_dir),
-           "-o", str(sim), "-f", rtl_f, "-f", "rtl/checkers/checkers.f", "-f", tb_f]
-    cmd += [f"-G{p}={v}" for p, v in zip(PARAMS, cfg["params"])] + CXX_OPT[cfg["bench"]]
+           "-o", str(sim), "-f", bench["rtl_f"], "-f", bench["chk_f"], "-f", bench["tb_f"]]
+    cmd += [f"-G{p}" for p in cfg["gparams"]] + bench["cxx"]
     if coverage:
         main_cpp = pathlib.Path(sim).parent / "main.cpp"
         main_cpp.write_text(COV_MAIN.format(top=top))
@@ -197,9 +230,10 @@ def main():
     jobs = os.cpu_count() or 2
     with cf.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
         needed = sorted({e["cfg"] for e in entries})
-        unknown = [c for c in needed if c not in configs]
+        benches = read_benches()
+        unknown = [c for c in needed if c not in configs or configs[c]["bench"] not in benches]
         built = dict(zip(needed, pool.map(
-            lambda c: build(c, configs[c], args.build, cov_data is not None) if c in configs else (False, "unknown configuration"),
+            lambda c: build(c, configs[c], args.build, cov_data is not None) if c not in unknown else (False, "unknown configuration or bench"),
             needed)))
         for cfg in unknown:
             print(f"unknown configuration {cfg}")

@@ -1,0 +1,1 @@
+rtl/ucs_lib_ram_sp.v
