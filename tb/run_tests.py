@@ -90,7 +90,7 @@ def read_configs():
     return configs
 
 
-def build(name, cfg, build_dir, coverage=False):
+def build(name, cfg, build_dir, coverage=False, no_checkers=False):
     """Verilates one configuration; a patched configuration is built from a copy of the tree."""
     out = build_dir / name
     shutil.rmtree(out, ignore_errors=True)
@@ -106,16 +106,18 @@ def build(name, cfg, build_dir, coverage=False):
         if old not in text:
             return False, f"patch text not found in {rel}: {old}"
         target.write_text(text.replace(old, new))
-    ok = verilate(src, cfg, out / "obj", out / "sim", out / "build.log", coverage)
+    ok = verilate(src, cfg, out / "obj", out / "sim", out / "build.log", coverage, no_checkers)
     return ok, f"build log: {out / 'build.log'}"
 
 
-def verilate(src, cfg, obj_dir, sim, log, coverage=False):
-    """Builds the configuration's bench from the tree at src into the simulator sim."""
+def verilate(src, cfg, obj_dir, sim, log, coverage=False, no_checkers=False):
+    """Builds the configuration's bench from the tree at src into the simulator sim; with
+    no_checkers, without the bench's checker file list (the bound checkers and their bind file)."""
     bench = read_benches()[cfg["bench"]]
     top = bench["top"]
     cmd = ["verilator", *SIM_FLAGS, "-j", "2", "--top-module", top, "--Mdir", str(obj_dir),
-           "-o", str(sim), "-f", bench["rtl_f"], "-f", bench["chk_f"], "-f", bench["tb_f"]]
+           "-o", str(sim), "-f", bench["rtl_f"], *([] if no_checkers else ["-f", bench["chk_f"]]),
+           "-f", bench["tb_f"]]
     cmd += [f"-G{p}" for p in cfg["gparams"]] + bench["cxx"]
     if coverage:
         main_cpp = pathlib.Path(sim).parent / "main.cpp"
