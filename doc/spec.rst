@@ -557,3 +557,49 @@ frame of 1 cycle after ``ta``; reset inside a frame; swap high with each route.
    A9   fabric connector numbering ``c = 2f'+b'``                        the reference shows the two-board split, not pin
                                                                          numbers
    ==== ================================================================ ======================================================
+
+12. Integration
+===============
+
+What a board or chip that uses the element or the fabric has to provide. The figures are
+the ones this specification and the block's timing constraints assume.
+
+.. table:: Integration requirements
+
+   ========================= ===============================================================
+   item                      requirement
+   ========================= ===============================================================
+   reset                     ``rst_n`` may fall at any time, also between clock edges: the
+                             outputs take their reset values at once. Its release must be
+                             synchronous to ``clk`` (a reset synchronizer outside the block:
+                             asynchronous assert, release through two flops on ``clk``). The
+                             release is timed as a data input (recovery and removal) from
+                             placement on. All eight elements of a fabric share one reset.
+   input timing              every input pin goes straight into a flop. The constraints give
+                             the neighbour half a cycle (1,000 ps at 500 MHz) for its
+                             clock-to-output and the link, and assume that no input changes
+                             earlier than 100 ps after the clock edge at the pin (the minimum
+                             input delay). A neighbour on the same clock with outputs straight
+                             from flops meets this when its clock arrives no earlier than ours;
+                             a neighbour whose clock leads by more than its clock-to-output
+                             less 100 ps needs a delay on the link.
+   output timing             every output comes straight from a flop; the receiver has half a
+                             cycle for the link and its setup time.
+   frame start               one ``frame_start`` wire to all eight elements of a fabric,
+                             sampled at the same edge; the elements delay it themselves.
+   frame length              a frame delivers ``data_in(ta+3) .. data_in(te)``, that is
+                             ``te - ta - 2`` bytes. With the routing byte at the earliest
+                             position, ``ta = ts+1``, a cell of ``n`` delivered bytes needs a
+                             frame of at least ``n + 3`` cycles. A 53-byte cell needs 56; the
+                             fabric-link cell of the companion blocks (routing byte, two pads,
+                             54 delivered bytes) needs ``te - ta >= 56``, 57 cycles.
+   injection                 every input of an element, and all sixteen inputs of a fabric,
+                             put their routing bytes on the same edge. An input whose active
+                             bit rises later than the first in its frame makes no request
+                             (section 6). In the fabric a front element whose ``ta`` is later
+                             than another's turns its cells into late inputs at the backs.
+   acknowledgement window    a port controller samples the acknowledgement inside
+                             ``[ta+5, te+3)`` for a single element and inside
+                             ``[ta+10, te+3)`` for the fabric (section 8); earlier cycles of
+                             the fabric's window can still show the previous frame's level.
+   ========================= ===============================================================
