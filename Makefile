@@ -180,5 +180,12 @@ pnr:
 	flow/run_pnr.sh element $(PNR_BUILD)/element
 	flow/run_pnr.sh fabric16 $(PNR_BUILD)/fabric16
 
+# ---------------------------------------------------------------- synth (companion blocks, outside CI)
+# The stock OpenROAD flow through floorplan for flow/<block>/config.mk, then the worst setup and
+# hold slack per clock at WC and BC; fails on a missing figure or a negative setup slack.
+SYNTH_BUILD ?= /tmp/ucs_synth
+synth-%:
+	flow/run_synth.sh $* $(SYNTH_BUILD)/$*
+
 clean:
 	rm -rf $(BUILD)
