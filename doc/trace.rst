@@ -5,8 +5,8 @@ ucalegon-switch: trace capture and replay (ucs_trace)
 :Scope: ``ucs_trace``, a companion block that records the pins of one switching element in
         a running network and plays recordings back into a rebuilt element, comparing its
         outputs with the recording cycle by cycle.
-:Related: the element specification (``doc/spec.rst``), sections "Pins" and "Frame
-          timing".
+:Related: the element specification (ucalegon-switch: switching element and fabric),
+          sections "Pins" and "Frame timing".
 
 .. contents::
    :local:
