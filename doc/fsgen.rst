@@ -155,8 +155,9 @@ Frame length
 ------------
 
 ``FRAME_LEN`` is the number of cycles from one frame start to the next, 57 to 65,535,
-reset 64. The minimum is one fabric cell: a transmitter sends the routing byte and 56
-more bytes (companion cell format) from ``ta = ts + 1`` at the element, and the element
+reset 64. The minimum is one fabric cell: a port controller or traffic generator sends
+the routing byte and 56 more bytes (two pad bytes, a tag, the header, the payload and a
+CRC byte) from ``ta = ts + 1`` at the element, and the element
 delivers bytes up to its ``te``, so ``te - ta = L - 1 >= 56``. It also keeps every frame
 longer than the largest tap (15) and than the measurement pipeline (8 cycles), so that a
 frame's pulses and results never overtake the next frame's. A write of a value below 57
@@ -202,8 +203,9 @@ duplicates a pulse that is already on its way. When the taps of consecutive fram
 the late pulses of a held-high frame can meet the next frame's pulse; the output is then
 high at every edge where either is.
 
-The launch point. Transmitters send the routing byte at ``t0 + LAUNCH`` (companion link
-protocol, "Launch"; 6 for the fabric, 1 for the 4x4 element), and the element's delayed
+The launch point. The fabric's transmitters (port controllers, traffic generator) count
+from the frame start they receive and send the routing byte ``LAUNCH`` cycles after it (6
+for the fabric, 1 for the 4x4 element), and the element's delayed
 frame start is its ``frame_start`` ``ELEM_FS_DELAY`` cycles late (5 for the fabric's front
 elements, 0 for the original element). Its first active edge ``ta`` thus lies at position
 ``LAUNCH - ELEM_FS_DELAY`` in the fsgen's own time (1 in both deployments), and an extra
