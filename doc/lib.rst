@@ -171,8 +171,10 @@ not exist, named after the rule it breaks).
    ============= ===== =========== ============= ==============================================
 
 All three outputs come straight from flops of their own domain. ``wr_en`` and ``rd_en`` may
-be driven combinationally from ``wr_full`` and ``rd_empty`` (or held high): the cell gates
-them itself, and the enables enter only the last level of logic in front of their flops.
+be driven combinationally from ``wr_full`` and ``rd_empty`` (``rd_en = want & ~rd_empty``):
+they enter only the last one or two levels of logic in front of their flops. The user
+qualifies them with the flags; the cell also ignores a write while full and a read while
+empty, so that no input sequence corrupts its state, but the bound checker flags both.
 
 Behaviour at each edge
 ----------------------
@@ -299,8 +301,8 @@ That holds when the FIFO covers the round trip: a slot written by the slow side 
 read and reported free (or a slot freed by the slow side must be refilled and reported
 written) within ``DEPTH - 1 - S`` periods of the slow clock. With ``r = T_fast / T_slow``
 (at most 1) and ``L`` the number of extra cycles the fast side's user takes to react to
-``rd_empty`` or ``wr_full`` (0 when its enable is driven combinationally from the flag or
-held high), the ideal simulation, in which no two edges coincide, needs::
+``rd_empty`` or ``wr_full`` (0 when its enable is driven combinationally from the flag),
+the ideal simulation, in which no two edges coincide, needs::
 
    (S + 2 + L) * r  <=  DEPTH - 1 - S
 
@@ -472,8 +474,10 @@ and if ``feedback`` then ``crc = crc ^ 0x07``. Equivalently,
    crc_out[1] = v[6] ^ v[1] ^ v[0]
    crc_out[0] = v[7] ^ v[6] ^ v[0]
 
-The deepest output is an XOR of eight input bits: three levels of two-input XOR. At the
-clock budget of about ten gate levels a stage holds one step comfortably and two at most;
+The deepest output is an XOR of eight input bits: three levels of two-input XOR when
+balanced. Yosys without ABC (``synth -noabc``, the flow's setting) maps the bit-serial
+description to 24 two-input XORs, five levels deep. At the clock budget of about ten gate
+levels a stage holds one step with the user's register and input select, and two at most;
 a unit that needs more bytes per clock pipelines them.
 
 Uses
@@ -511,9 +515,11 @@ for it.
 
 One port, one clock, no write mask, read latency 1: the shape of the ASAP7 fakeram macros.
 The wrapper holds the project's own behavioural model. Built with ``UCS_RAM_MACROS``
-defined (the layout flow), it tiles ``fakeram7_256x32`` macros instead: columns of 32 bits,
-rows of 256 words, the unused bits of the last column tied to 0, and a registered row
-select for the read multiplexer.
+defined (the layout flow), an array of more than 4,096 bits tiles ``fakeram7_256x32``
+macros instead: columns of 32 bits, rows of 256 words, the unused bits of the last column
+tied to 0, an array shallower than 256 words in the macros' low words, and a registered
+row select for the read multiplexer. Smaller arrays stay flops, in the layout too. The
+macro's own simulation model is the flow's; the project has none in its file lists.
 
 .. table:: Parameters
 
@@ -576,10 +582,14 @@ assertions in clocked or event blocks, and report with ``$error``.
    ============================ =================================================================
    ``ucs_lib_sync_chk``         a multi-bit ``sync_in`` changes in at most one bit per change (a
                                 Gray code; checked on every change of the input, so no source
-                                clock is needed); ``sync_out`` is 0 after reset and equals
+                                clock is needed), except a change to all zeros (the source's
+                                reset, judged by the FIFO checker) and changes while the
+                                destination is in reset; ``sync_out`` is 0 in reset and equals
                                 ``sync_in`` of ``STAGES`` edges earlier
    ``ucs_lib_async_fifo_chk``   user: no ``wr_en`` while ``wr_full``, no ``rd_en`` while
-                                ``rd_empty``, no reset of one side alone; design: each Gray
+                                ``rd_empty``, no reset of one side alone (checked from the
+                                first time both resets are seen high together); design: each
+                                Gray
                                 pointer changes in at most one bit per edge of its own clock and
                                 is the Gray code of its binary pointer, the number of words
                                 ``wr_ptr - rd_ptr`` never exceeds ``DEPTH`` (checked at both
@@ -594,3 +604,14 @@ assertions in clocked or event blocks, and report with ``$error``.
 
 Unknown-value checks fire only in a four-state simulator. Verilator is two-state: there
 they cannot fire, and the address range, user and design checks are the ones that work.
+The checkers have no cover points: a user such as the input port controller legitimately
+never fills its FIFO, and the cells' own benches carry the cover points of their tests.
+
+8. Checks
+=========
+
+Each cell is a lint and elaboration top of ``tests/cases/lib.configs`` (``make
+lint.verilator.top.<cell> lint.slang.top.<cell> elab.top.<cell>``, part of ``make lint``
+and ``make elab``): Verilator ``-Wall``, slang and Yosys with no latch, loop, undriven or
+multiply driven net. The FIFO is checked there at ``WIDTH = 9``, ``DEPTH = 8``,
+``SYNC_STAGES = 2``, the synchronizer at ``WIDTH = 4``.
