@@ -1,0 +1,66 @@
+// Bound checker of the trace register file: one completing cycle per transfer, the memory
+// access sequence, one-cycle commands, and no APB access to a memory its engine owns.
+module ucs_trc_apb_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       psel,
+    input logic       penable,
+    input logic       pready,
+    input logic       pslverr,
+    input logic [1:0] apb_phase_q,
+    input logic       apb_cap_mem_en,
+    input logic       apb_rpl_mem_en,
+    input logic       cap_mem_busy,
+    input logic       rpl_run_q,
+    input logic       cmd_cap_start,
+    input logic       cmd_rpl_start
+);
+  `include "ucs_trace_defs.vh"
+
+  default clocking trc_apb_chk_cb @(posedge clk);
+  endclocking
+  // Assertions sample the asynchronous reset at the clock only to switch themselves off.
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_n);
+  // verilator lint_on SYNCASYNCNET
+
+  a_ready_in_access :
+  assert property (pready |-> psel && penable)
+  else $error("trace APB: PREADY outside an access phase");
+
+  a_ready_one_cycle :
+  assert property (pready |=> !pready)
+  else $error("trace APB: PREADY high for two cycles");
+
+  a_error_with_ready :
+  assert property (pslverr |-> pready)
+  else $error("trace APB: PSLVERR without PREADY");
+
+  a_issue_then_data :
+  assert property (apb_phase_q == UCS_TRC_MEM_ISSUE |=> apb_phase_q == UCS_TRC_MEM_DATA)
+  else $error("trace APB: memory access did not move to its data phase");
+
+  a_data_then_ready :
+  assert property (apb_phase_q == UCS_TRC_MEM_DATA |=> apb_phase_q == UCS_TRC_MEM_IDLE && pready)
+  else $error("trace APB: memory access did not complete");
+
+  a_phase_legal :
+  assert property (apb_phase_q != 2'd3)
+  else $error("trace APB: illegal memory phase");
+
+  a_no_access_to_owned_capture :
+  assert property (apb_cap_mem_en |-> !cap_mem_busy)
+  else $error("trace APB: capture RAM accessed while the capture owns it");
+
+  a_no_access_to_owned_replay :
+  assert property (apb_rpl_mem_en |-> !rpl_run_q)
+  else $error("trace APB: replay RAM accessed while the replay owns it");
+
+  a_start_pulse :
+  assert property ((cmd_cap_start || cmd_rpl_start) |=> !cmd_cap_start && !cmd_rpl_start)
+  else $error("trace APB: start command longer than one cycle");
+
+  c_memory_wait :
+  cover property (psel && penable && apb_phase_q == UCS_TRC_MEM_IDLE
+      && !pready && (cap_mem_busy || rpl_run_q));
+endmodule
