@@ -99,7 +99,7 @@ straight into the tap register.
    ``pwdata``                in    32      --           APB3 write data
    ``prdata``                out   32      0            APB3 read data (0 except when a read
                                                         completes without error)
-   ``pready``                out   1       0            APB3 ready
+   ``pready``                out   1       0            APB3 ready; 0 outside an access phase
    ``pslverr``               out   1       0            APB3 error, valid when ``pready`` is high
    ``irq``                   out   1       0            ``|(STATUS & IRQ_EN)``, level
    ``tap_frame_start``       in    1       --           observed element input ``frame_start``
@@ -249,7 +249,9 @@ when vectors were lost.
 Readout: after ``CAP_DONE``, the kept entries in recording order are at addresses
 ``(CAP_START + k) mod CAP_DEPTH`` for ``k = 0 .. CAP_COUNT - 1``; the trigger entry is
 ``k = CAP_TRIG_IDX`` (when ``CAP_TRIGGERED``). ``CAP_START``, ``CAP_COUNT`` and
-``CAP_TRIG_IDX`` are defined once the capture has ended; while it runs they move.
+``CAP_TRIG_IDX`` are defined once the capture has ended (``STATE.CAP_MEM_BUSY = 0``); while
+it runs they move. After an untriggered capture ``CAP_TRIG_IDX`` reads 0 (the start clears it,
+only a trigger loads it).
 
 Capture timing
 --------------
