@@ -95,8 +95,8 @@ from another clock domain.
                                                  stage
    ============= ===== =========== ============= =============================================
 
-Behaviour: ``sync_out(t) = sync_in(t - STAGES)`` for every edge ``t`` at which the
-synchronizer has been out of reset for ``STAGES`` edges; 0 before. A change of the input
+Behaviour: ``sync_out(t) = sync_in(t - STAGES)`` when ``rst_n`` was high at every edge
+from ``t - STAGES`` to ``t``; 0 otherwise. A change of the input
 between two destination edges is therefore first seen by logic after the synchronizer at
 the ``STAGES + 1``-th destination edge after the change (``R1 + STAGES``, ``R1`` the
 first edge after the change), one edge later in silicon if ``R1`` fell in the first
@@ -115,6 +115,10 @@ Rules of use (the bound checker enforces the first):
   crossed as toggles or through the FIFO.
 * One source signal is synchronized in one place. Two synchronizers of the same signal can
   disagree for a cycle.
+
+With ``WIDTH = 1``, ``sync_in`` tied high and ``rst_n`` the raw reset, the cell is a reset
+synchronizer: its output is asserted asynchronously and released ``STAGES`` edges after the
+raw reset rises.
 
 Layout and timing constraints are in section 4.
 
@@ -205,7 +209,7 @@ Read clock edge, ``rd_rst_n`` high::
 The synchronizers delay by ``S = SYNC_STAGES`` edges of their destination clock:
 ``wr_gray_sync(t) = wr_gray(t - S)`` with ``wr_gray`` sampled at read edges, and
 ``rd_gray_sync(t) = rd_gray(t - S)`` with ``rd_gray`` sampled at write edges (0 while the
-destination side has been out of reset for fewer than ``S`` edges).
+destination side's reset was low at any edge from ``t - S`` to ``t``).
 
 The full test is done on Gray codes: ``wr_gray' == rd_gray_sync`` with its two most
 significant bits inverted, which is the same condition, since adding ``DEPTH`` to a pointer
@@ -382,6 +386,9 @@ For the bound checker and for proofs that look inside:
    ``lib_fifo_rd_bin_q``         ``PTR_W``    read pointer (``rd_ptr``), binary
    ``lib_fifo_rd_gray_q``        ``PTR_W``    its Gray code (``rd_gray``)
    ``lib_fifo_wr_gray_sync``     ``PTR_W``    write pointer's Gray code in the read domain
+   ``lib_fifo_wr_full_q``,       1            the flags' flops (``wr_full``, ``rd_empty``)
+   ``lib_fifo_rd_empty_q``
+   ``lib_fifo_rd_data_q``        ``WIDTH``    the output word (``rd_data``)
    ``lib_fifo_mem_q``            ``DEPTH`` x  storage, written by ``wr_clk``
                                  ``WIDTH``
    ``u_wr_gray_sync``,           --           the two ``ucs_lib_sync`` instances (read side,
