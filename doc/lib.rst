@@ -117,8 +117,8 @@ Rules of use (the bound checker enforces the first):
   disagree for a cycle.
 
 With ``WIDTH = 1``, ``sync_in`` tied high and ``rst_n`` the raw reset, the cell is a reset
-synchronizer: its output is asserted asynchronously and released ``STAGES`` edges after the
-raw reset rises.
+synchronizer: its output falls with the raw reset, asynchronously, and rises at the
+``STAGES``-th clock edge after the raw reset rises, synchronously.
 
 Layout and timing constraints are in section 4.
 
