@@ -13,8 +13,15 @@ module ucs_lib_sync_chk #(
   logic        [WIDTH-1:0] lib_sync_chk_last;
   logic                    lib_sync_chk_have_last;
   int unsigned             lib_sync_chk_edges_q;  // destination edges out of reset, saturating
+  // High from the second edge of a reset on: a flop that saw no falling reset edge (a
+  // simulation that starts in reset) clears at the first clock edge, not before it.
+  logic                    lib_sync_chk_in_reset_q;
 
-  initial lib_sync_chk_have_last = 1'b0;
+  // History is empty at power-up in every run.
+  initial begin
+    lib_sync_chk_have_last  = 1'b0;
+    lib_sync_chk_in_reset_q = 1'b0;
+  end
 
   // A change to all zeros is the source's own reset; the FIFO's checker judges a reset of
   // one side alone. Changes while the destination is in reset are discarded by it.
@@ -38,11 +45,13 @@ module ucs_lib_sync_chk #(
     else if (lib_sync_chk_edges_q < STAGES) lib_sync_chk_edges_q <= lib_sync_chk_edges_q + 1;
   end
 
-  // Assertions sample the asynchronous reset at the clock, to check the reset value and to
-  // switch themselves off.
+  // The checker samples the asynchronous reset at the clock, to check the reset value and to
+  // switch its assertions off.
   // verilator lint_off SYNCASYNCNET
+  always @(posedge clk) lib_sync_chk_in_reset_q <= !rst_n;
+
   a_sync_reset_value :
-  assert property (@(posedge clk) !rst_n |-> sync_out == '0)
+  assert property (@(posedge clk) !rst_n && lib_sync_chk_in_reset_q |-> sync_out == '0)
   else $error("synchronizer output %h in reset", sync_out);
 
   a_sync_latency :
