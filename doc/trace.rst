@@ -198,7 +198,10 @@ vectors while the capture is *armed* (before the trigger); ``CAP_CFG.KIND`` sele
 
 A ``CTRL.CAP_TRIG`` write completing at edge ``w`` while the capture is armed triggers on
 ``vector(w)`` whatever the kind (it forces the trigger); otherwise it does nothing. A trigger
-write in the same transfer as the start triggers on ``vector(a)``.
+write in the same transfer as the start triggers on ``vector(a)``. The trigger vector is the
+first stream vector on which the kind's condition or a forced trigger holds: a forced trigger
+on ``vector(w)`` does nothing when the kind's condition already triggered on an earlier
+vector.
 
 Buffer
 ------
