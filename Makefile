@@ -1,4 +1,4 @@
-# ucalegon-switch: lint, test and elab (the CI targets), formal, and pnr for a release.
+# ucalegon-switch: the sign-off checks (lint, test, elab, formal, coverage, mutants) and pnr for a release.
 # `make ci` is the CI command; it runs every check and ends with "N passed, N failed".
 SHELL := /bin/bash
 .DEFAULT_GOAL := ci
@@ -49,12 +49,22 @@ else echo FAIL > $(RESULTS)/$(1).result; echo "FAIL  $(1) (log: $(RESULTS)/$(1).
 tail -n 25 $(RESULTS)/$(1).log; exit 1; fi
 endef
 
-# A sub-make that stops without any failed check (a crashed script, say) still fails CI.
+# CI runs the whole sign-off in phases, each a sub-make with -k so that every check is recorded.
+# The lint and elab checks are single-threaded and share every core; the test runner, sby, the
+# coverage run and the mutants runner each use every core themselves and run one after another.
+# formal runs without -j: under a make jobserver sby takes its slots instead of its own -j. A
+# phase that stops without recording a failed check of its own (a crashed script, say) still
+# fails CI.
+CI_PHASES := "-j $(shell nproc) lint elab" "test" "formal" "coverage" "mutants"
 ci:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory -k lint test elab || grep -qs '^FAIL' $(RESULTS)/*.result || \
-	  echo "FAIL make stopped without recording a failed check" > $(RESULTS)/make.result
+	@phase_no=0; for phase in $(CI_PHASES); do phase_no=$$((phase_no + 1)); \
+	  failed_before=$$(grep -ls '^FAIL' $(RESULTS)/*.result | wc -l); \
+	  $(MAKE) --no-print-directory -k $$phase || \
+	    [ "$$(grep -ls '^FAIL' $(RESULTS)/*.result | wc -l)" -gt "$$failed_before" ] || \
+	    echo "FAIL make stopped without recording a failed check ($$phase)" > $(RESULTS)/make.$$phase_no.result; \
+	done
 	@$(PYTHON) tb/run_tests.py --summary --results $(RESULTS)
 
 summary:
@@ -145,21 +155,23 @@ elab.board:
 elab.fabric:
 	$(call record,$@,TMPDIR=/tmp yosys -q -p '$(call elab_script,rtl/fabric.f,ucs_fabric16,)')
 
-# ---------------------------------------------------------------- coverage (not in CI yet)
+# ---------------------------------------------------------------- coverage
 # Every run of both test lists built with line and cover-point coverage, counted per instance;
 # fails below 90% of the lines or branches of rtl/*.v, on an exclusion without a reason or one
 # that hides a reached line, and on any checker or bench cover point never hit.
 coverage:
 	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage $(RELEASED_LISTS) && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
 
-# ---------------------------------------------------------------- mutants (not in CI yet)
+# ---------------------------------------------------------------- mutants
 # Thirty one-line RTL faults (deliberate test bugs, applied to copies under build/mutants/), each
-# run against the test tests/cases/mutants.tsv names; a fault marked equivalent is re-proved by
-# eqy on every run. Fails on a survivor, an error, or more than two waivers.
+# run against the test tests/cases/mutants.tsv names twice: built with the bound checkers and
+# without them (model scoreboard, end-to-end checker and bench checks alone). A fault marked
+# equivalent is re-proved by eqy once on every run. Fails on a survivor, an error, or more than
+# two waivers in either column.
 mutants:
 	$(call record,mutants,$(PYTHON) tb/run_mutants.py --build $(BUILD)/mutants)
 
-# ---------------------------------------------------------------- formal (not in CI yet)
+# ---------------------------------------------------------------- formal
 # Every SymbiYosys task of the one property file (prove tasks with abc pdr, cover tasks for
 # reachability) and the eqy check of the swap tie-off; a fail, unknown or time-out fails.
 # Every formal/<name>.sby and formal/<name>.eqy is one check, formal.sby.<name> or formal.eqy.<name>.
