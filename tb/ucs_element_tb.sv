@@ -37,16 +37,78 @@ module ucs_element_tb #(
       .ack_to_input   (ack_to_input)
   );
 
-  // Falling edge at 5, rising edge at 10: inputs settle half a period before they are sampled
+  // Inputs change at the falling edge, half a period before they are sampled; the outputs are
+  // read one time unit before the rising edge, after any asynchronous reset inside the cycle
   initial begin
     clk = 1'b1;
-    forever #5 clk = ~clk;
+    forever #(UCS_TB_HALF_PERIOD) clk = ~clk;
   end
 
   string test_name = "unknown";
   int cycle_budget = 0;
 
   bit done = 1'b0;
+
+  int rising_edges;
+  initial begin
+    rising_edges = 0;
+    forever begin
+      @(posedge clk);
+      rising_edges++;
+    end
+  end
+
+  // Asynchronous reset pulses: counts of what the run did, and outputs off their reset values
+  // between the fall and the next rising edge
+  int arst_pulses = 0;
+  int arst_short_no_edge = 0;
+  int arst_short_one_edge = 0;
+  int arst_long = 0;
+  int arst_long_multi = 0;
+  int arst_in_cycle = 0;
+  int arst_dropped = 0;
+  int arst_fs_in_line = 0;
+  int arst_violations = 0;
+  bit [31:0] fs_pin_history = 0;
+  // The bound checkers sample rst_n at the clock only, and their history registers keep what
+  // they saw before a reset that falls between two edges. From each fall to ArstQuietEdges
+  // edges after the release they are switched off, and the model scoreboard alone checks the
+  // pins; +checkers_live keeps them on throughout.
+  localparam int ArstQuietEdges = 6;
+  bit checkers_live = 1'b0;
+  int arst_open = 0;
+
+  // Pulls rst_n low fall units after the rising edge that follows, checks the outputs check
+  // units later, before the next rising edge; the bench's falling-edge drive releases it.
+  // Both delays are at least one unit (the planner's check), never the zero delay the
+  // scheduler warns of
+  // verilator lint_off ZERODLY
+  task automatic arst_pulse(int fall, int check);
+    int edges_at_fall;
+    #(1 + fall);
+    edges_at_fall = rising_edges;
+    if (!checkers_live) begin
+      arst_open++;
+      $assertkill(0, dut);
+    end
+    if (data_out !== 32'h0 || ack_to_input !== 4'h0) arst_dropped++;
+    rst_n = 1'b0;
+    #(check);
+    if (rising_edges == edges_at_fall) arst_in_cycle++;
+    else arst_violations++;
+    if (data_out !== 32'h0 || ack_to_input !== 4'h0) begin
+      arst_violations++;
+      $display("MISMATCH %s edge %0d: %0d units after an asynchronous reset data_out %08x ack %b",
+               test_name, edges_at_fall - 1, check, data_out, ack_to_input);
+    end
+    if (!checkers_live) begin
+      wait (rst_n);
+      repeat (ArstQuietEdges) @(posedge clk);
+      arst_open--;
+      if (arst_open == 0) $asserton(0, dut);
+    end
+  endtask
+  // verilator lint_on ZERODLY
 
   function automatic void finish_test(bit passed, string reason);
     if (done) return;
@@ -98,6 +160,7 @@ module ucs_element_tb #(
     end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("out=%d", fair_out)) fair_out = 0;
+    checkers_live = $test$plusargs("checkers_live");
     if (fair_out < 0 || fair_out > 3) finish_test(1'b0, "+out= must name output 0 to 3");
 
     stim = new(FS_DELAY, NIBBLE_SEL, ROUTE_SWAP_EN, seed);
@@ -118,6 +181,7 @@ module ucs_element_tb #(
       "bad_long": stim.build_bad_long();
       "reset_mid": stim.build_reset_mid();
       "rand_init": stim.build_rand_init();
+      "arst": stim.build_arst();
       "random": stim.build_random();
       "no_reset": begin
         no_reset = 1'b1;
@@ -146,12 +210,13 @@ module ucs_element_tb #(
       bit [3:0] exp_ack;
       bit [7:0] known;
       @(negedge clk);
-      rst_n = stim.plan[t].rst_n;
+      // A pulse falling in the second half of the cycle has not fallen yet: keep the pin high
+      rst_n = stim.plan[t].rst_n || (t > 0 && stim.plan[t-1].arst_fall > UCS_TB_HALF_PERIOD);
       frame_start = stim.frame_start_pin(t);
       data_in = stim.plan[t].data_in;
       ack_from_output = stim.plan[t].ack_from_output;
       route_swap = stim.plan[t].route_swap;
-      #1;
+      #(UCS_TB_HALF_PERIOD - 1);
       model.get_outputs(rst_n, exp_data, exp_ack);
       known = no_reset ? model.known_mask() : 8'hff;
       if (known != 8'h00) compared++;
@@ -184,8 +249,31 @@ module ucs_element_tb #(
           printed++;
         end
       end
-      model.step(rst_n, frame_start, data_in, ack_from_output, route_swap);
-      pins.rst_n = rst_n;
+      // A pulse after this edge leaves the flops in reset for the next one: to the model (and
+      // the pin analyser) this edge is a reset edge, one edge before the pin is seen low
+      model.step(!stim.reset_at(t), frame_start, data_in, ack_from_output, route_swap);
+      fs_pin_history = {fs_pin_history[30:0], frame_start};
+      if (stim.plan[t].arst_fall != 0) begin
+        automatic int low_edges = 0;
+        automatic bit late = stim.plan[t].arst_fall > UCS_TB_HALF_PERIOD;
+        while (t + 1 + low_edges < stim.plan.size() && !stim.plan[t+1+low_edges].rst_n) low_edges++;
+        arst_pulses++;
+        if (!late && low_edges == 0) arst_short_no_edge++;
+        else if (late && low_edges == 1) arst_short_one_edge++;
+        else arst_long++;
+        if (low_edges >= 2) arst_long_multi++;
+        // frame start between the pin and the frame FSM (its input flop when FS_DELAY is 0)
+        if ((fs_pin_history & ((32'd1 << ((FS_DELAY > 0) ? FS_DELAY : 1)) - 1)) != 0)
+          arst_fs_in_line++;
+        begin
+          automatic int fall = stim.plan[t].arst_fall;
+          automatic int check = stim.plan[t].arst_check;
+          fork
+            arst_pulse(fall, check);
+          join_none
+        end
+      end
+      pins.rst_n = !stim.reset_at(t);
       pins.frame_start = frame_start;
       pins.data_in = data_in;
       pins.ack_from_output = ack_from_output;
@@ -227,6 +315,15 @@ module ucs_element_tb #(
     metric("cover_first_edge_all_won", mon.first_edge_full);
     for (int r = 0; r < 4; r++) metric($sformatf("cover_swap_route%0d", r), mon.swap_route[r]);
     for (int r = 0; r < 4; r++) metric($sformatf("cover_noswap_route%0d", r), mon.noswap_route[r]);
+    metric("cover_arst_pulses", arst_pulses);
+    metric("cover_arst_short_no_edge", arst_short_no_edge);
+    metric("cover_arst_short_one_edge", arst_short_one_edge);
+    metric("cover_arst_long", arst_long);
+    metric("cover_arst_long_multi_edge", arst_long_multi);
+    metric("cover_arst_checked_in_cycle", arst_in_cycle);
+    metric("cover_arst_outputs_dropped", arst_dropped);
+    metric("cover_arst_fs_in_delay_line", arst_fs_in_line);
+    metric("arst_violations", arst_violations);
     if (no_reset) metric("full_known_cycles", full_known);
     if (test_name == "fairness") begin
       metric("output", fair_out);
@@ -239,6 +336,11 @@ module ucs_element_tb #(
     // Checks shared by every test
     min_compared = no_reset ? stim.plan.size() / 2 : stim.plan.size();
     if (mismatches != 0) fail_msg = $sformatf("%0d pin mismatches against the model", mismatches);
+    else if (arst_violations != 0)
+      fail_msg = $sformatf(
+          "%0d outputs off their reset values inside the cycle of an asynchronous reset",
+          arst_violations
+      );
     else if (compared < min_compared || compared < 50)
       fail_msg = $sformatf("only %0d of %0d edges compared", compared, stim.plan.size());
     else if (mon.winner_violations != 0)
@@ -302,6 +404,17 @@ module ucs_element_tb #(
       if (mon.reset_in_frame == 0 || mon.reset_in_window == 0)
         return "no reset inside a frame or inside the decision window";
       "rand_init": if (mon.committed == 0) return "no committed frame after reset";
+      "arst": begin
+        if (arst_in_cycle != arst_pulses || arst_pulses < 40)
+          return $sformatf(
+              "%0d asynchronous resets, %0d checked inside their cycle", arst_pulses, arst_in_cycle
+          );
+        if (arst_short_no_edge < 8 || arst_short_one_edge < 8 || arst_long < 16 ||
+            arst_long_multi < 8)
+          return "a kind of asynchronous reset pulse is missing";
+        if (arst_fs_in_line < 8 || arst_dropped < 16 || mon.committed < 40)
+          return "too few resets with a frame start in flight or with outputs busy";
+      end
       "random":
       if (mon.priority_checked == 0 || mon.committed == 0)
         return "no decision with a high-priority requester";

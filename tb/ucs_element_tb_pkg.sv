@@ -4,13 +4,23 @@
 // verilator lint_off DECLFILENAME
 package ucs_element_tb_pkg;
 
-  // One planned edge; fs_dly is the delayed frame start wanted at this edge
+  // Half clock period in bench time units: fine enough to place a reset edge anywhere in a cycle
+  localparam int UCS_TB_HALF_PERIOD = 500;
+
+  // One planned edge; fs_dly is the delayed frame start wanted at this edge, rst_n the pin at
+  // this edge. arst_fall (non-zero) pulls rst_n low that many time units after this edge, before
+  // the next one; arst_check is the delay after the fall at which the outputs are checked.
+  // fs_pin is an extra frame start on the pin, which a reset must clear before it leaves the
+  // delay line.
   typedef struct {
     bit        rst_n;
     bit        fs_dly;
     bit [31:0] data_in;
     bit [3:0]  ack_from_output;
     bit        route_swap;
+    int        arst_fall;
+    int        arst_check;
+    bit        fs_pin;
   } ucs_tb_cycle_t;
 
   // One recorded edge: the pins as driven and as read at the falling edge
@@ -131,6 +141,9 @@ package ucs_element_tb_pkg;
         bit [4:0] r = 5'(rnd());
         c.rst_n = 1'b0;
         c.fs_dly = 1'b0;
+        c.arst_fall = 0;
+        c.arst_check = 0;
+        c.fs_pin = 1'b0;
         c.data_in = rnd();
         c.ack_from_output = r[3:0];
         c.route_swap = r[4];
@@ -146,6 +159,9 @@ package ucs_element_tb_pkg;
         bit [8:0] r = 9'(rnd());
         c.rst_n = 1'b1;
         c.fs_dly = 1'b0;
+        c.arst_fall = 0;
+        c.arst_check = 0;
+        c.fs_pin = 1'b0;
         c.ack_from_output = r[3:0];
         c.route_swap = r[4];
         for (int i = 0; i < 4; i++) begin
@@ -196,6 +212,9 @@ package ucs_element_tb_pkg;
         end
         c.rst_n = 1'b1;
         c.fs_dly = (k == 0);
+        c.arst_fall = 0;
+        c.arst_check = 0;
+        c.fs_pin = 1'b0;
         c.data_in = bytes;
         c.ack_from_output = r[3:0] | f.ack_high;
         c.route_swap = (f.ta_off != 0 && k == f.ta_off) ? f.swap : r[4];
@@ -203,10 +222,18 @@ package ucs_element_tb_pkg;
       end
     endfunction
 
-    // Frame-start pin at edge t: the delayed frame start planned FS_DELAY edges later
+    // Frame-start pin at edge t: the delayed frame start planned FS_DELAY edges later, or an
+    // extra one that a reset clears
     function bit frame_start_pin(int t);
+      if (plan[t].fs_pin) return 1'b1;
       if (t + fs_delay >= plan.size()) return 1'b0;
       return plan[t+fs_delay].fs_dly;
+    endfunction
+
+    // Reset as the flops see it at edge t: the pin low at the edge, or an asynchronous pulse
+    // after it, which leaves the reset state for edge t+1 just as a low pin at edge t does
+    function bit reset_at(int t);
+      return !plan[t].rst_n || plan[t].arst_fall != 0;
     endfunction
 
     // Every planned delayed frame start must be producible from the pin (bench self-check)
@@ -214,10 +241,25 @@ package ucs_element_tb_pkg;
       if (plan_error != "") return plan_error;
       if (plan.size() < 50) return $sformatf("plan of %0d cycles is too short", plan.size());
       for (int t = 0; t < plan.size(); t++) begin
+        bit cleared = 1'b0;
+        if (plan[t].arst_fall != 0) begin
+          if (!plan[t].rst_n || t + 1 >= plan.size())
+            return $sformatf(
+                "asynchronous reset after edge %0d: pin already low or no next edge", t
+            );
+          if (plan[t].arst_fall > UCS_TB_HALF_PERIOD && plan[t+1].rst_n)
+            return $sformatf("reset falling late after edge %0d is not low at the next edge", t);
+          if (plan[t].arst_fall + plan[t].arst_check > 2 * UCS_TB_HALF_PERIOD - 2)
+            return $sformatf("reset check after edge %0d is not inside the cycle", t);
+        end
+        if (plan[t].fs_pin) begin
+          for (int k = t; k <= t + fs_delay && k < plan.size(); k++) cleared |= reset_at(k);
+          if (!cleared) return $sformatf("extra frame start at edge %0d is never cleared", t);
+        end
         if (!plan[t].fs_dly) continue;
         if (t < fs_delay) return $sformatf("frame start planned at edge %0d before the delay", t);
         for (int k = t - fs_delay; k <= t; k++)
-        if (!plan[k].rst_n) return $sformatf("frame start planned at edge %0d lost in a reset", t);
+        if (reset_at(k)) return $sformatf("frame start planned at edge %0d lost in a reset", t);
       end
       return "";
     endfunction
@@ -534,6 +576,57 @@ package ucs_element_tb_pkg;
         add_frame(f);
         add_reset(1 + below(3));
         add_gap(fs_delay + below(3), 1'b1);
+        add_frame(all_on_one(7 + below(3), 1 + below(2), below(4)));
+      end
+      flush();
+    endfunction
+
+    // ------------------------------------------------------------ asynchronous reset
+    // Reset pulse that falls at a random point of the cycle after the last planned edge and
+    // holds the pin low over low_edges rising edges. A fall in the first half is released at
+    // the next falling edge when low_edges is 0, spanning no rising edge; a fall in the second
+    // half comes after the bench drove that falling edge, so the pin is low at the next rising
+    // edge already. The fall keeps clear of the falling edge and of the last units before the
+    // rising edge, where the bench reads the pins.
+    function void add_arst(bit second_half, int low_edges);
+      int last = plan.size() - 1;
+      int fall = second_half ? UCS_TB_HALF_PERIOD + 2 + below(
+          UCS_TB_HALF_PERIOD - 24
+      ) : 1 + below(
+          UCS_TB_HALF_PERIOD - 3
+      );
+      plan[last].arst_fall  = fall;
+      plan[last].arst_check = 1 + below(20);
+      add_reset((second_half && low_edges < 1) ? 1 : low_edges);
+    endfunction
+
+    // Frames cut by asynchronous reset pulses of every kind, mostly in the data window, a
+    // third of them with a frame start still in the delay line; after each, active bytes
+    // without a frame start, which the idle element must ignore, and a normal frame.
+    function void build_arst();
+      random_b0 = 1'b1;
+      begin_with_reset();
+      for (int n = 0; n < 48; n++) begin
+        int ta_offset = 1 + below(3);
+        int len_cycles = ta_offset + 6 + below(6);
+        int kind = n % 4;
+        ucs_tb_frame f = (n % 2 == 0) ? all_on_one(
+            len_cycles, ta_offset, below(4)
+        ) : permutation(
+            len_cycles, ta_offset
+        );
+        f.ack_high = 4'(rnd());
+        f.cut_at = (n % 3 == 2) ? 2 + below(len_cycles - 1) :
+            ta_offset + 5 + below(len_cycles - ta_offset - 4);
+        add_frame(f);
+        if ((n / 4) % 3 == 1) plan[plan.size()-1-below((fs_delay>0)?fs_delay : 1)].fs_pin = 1'b1;
+        case (kind)
+          0: add_arst(1'b0, 0);
+          1: add_arst(1'b1, 1);
+          2: add_arst(1'b0, 1 + below(4));
+          default: add_arst(1'b1, 2 + below(3));
+        endcase
+        add_gap(fs_delay + 8 + below(3), 1'b1);
         add_frame(all_on_one(7 + below(3), 1 + below(2), below(4)));
       end
       flush();
