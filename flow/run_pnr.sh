@@ -26,7 +26,8 @@ python3 "$src/flow/check_reports.py" "$build" "$design" || status=1
 [ "$block" = element ] || exit $status
 
 # Gate level, on the element's routed netlist. First in Icarus with the ASAP7 cell models,
-# started from X: it must leave reset with every output known.
+# started from X: it must leave reset with every output known, and take the reset values at
+# once under asynchronous reset pulses inside a cycle.
 netlist=$build/results/asap7/$design/base/6_final.v
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 gate=$build/gate
@@ -57,7 +58,7 @@ grep -qF "$header" "$gate/netlist_generic.v" || status=1
   -Wno-lint -Wno-style -j "$(nproc)" $(printf -- '-G%s ' $front) --top-module ucs_element_tb \
   --Mdir "$gate/obj" -o "$gate/sim" -f tb/element_tb.f "$gate/netlist_generic.v") \
   >"$gate/verilator.log" 2>&1 || status=1
-for test in "first_edge 1" "random 21"; do
+for test in "first_edge 1" "random 21" "arst 21"; do
   set -- $test
   run "$gate/$1.log" "$gate/sim" +test="$1" +seed="$2"
 done
