@@ -110,7 +110,9 @@ flop, so all ports can carry external input and output delays.
 The APB3 slave answers every transfer with exactly one wait state: a transfer whose setup
 edge is ``s`` (``psel(s) = 1``, ``penable(s) = 0``) has ``pready(s+1) = 0`` and
 ``pready(s+2) = 1``, and completes at edge ``w = s+2``. ``pslverr(w)`` is its response.
-``pready`` is 0 at every other edge.
+``pready`` is 0 at every other edge. ``prdata`` and ``pslverr`` are defined only at the
+completion edge ``w`` (``prdata`` of a read); at other edges they hold the last response
+and carry no meaning. A write answered with ``PSLVERR`` has no effect at all.
 
 * A write completing at edge ``w`` takes effect at edge ``w``: the register holds the new
   value from ``R(w)`` on, and a command bit acts in cycle ``w``.
@@ -187,7 +189,8 @@ is high (tap-0 time ``t0(n) + p``):
    held high (``HOLD_EN = 1``)  ``0 <= p < min(max(HOLD_LEN, 1), L)``: ``HOLD_LEN`` 0 and 1
                                 give a normal one-cycle pulse; ``HOLD_LEN >= L`` keeps the
                                 output high for the whole frame
-   extra frame start            ``p = C``, ``C = LAUNCH - ELEM_FS_DELAY + CUT_N`` (signed),
+   extra frame start            ``p = C``, ``C = LAUNCH - ELEM_FS_DELAY + CUT_N``: three
+                                unsigned fields, ``C`` in full precision, -15 .. 510,
    (``CUT_EN = 1``)             only if ``1 <= C <= L - 1``; otherwise no extra pulse and
                                 ``STATUS.CUT_ERR`` is set at edge ``t0(n) - 2``
    ============================ ============================================================
@@ -358,7 +361,10 @@ register.
    0x108    ``LINK_COUNT(k)``    WC    at 0x108 + 0x10 k: frames with an arrival
    ======== ==================== ===== ======================================================
 
-Counters, result and link registers reset to 0 unless stated.
+Counters, result and link registers reset to 0 unless stated; a clear (a write to a ``WC``
+register, or ``CTRL.CLEAR``) sets the reset value (``MIN`` 0xFFFF, ``MAX`` 0, all else 0).
+Fields of outputs ``k >= NUM_OUTPUTS`` in ``TAPS`` and bits ``k >= NUM_LINKS`` of the
+link masks are reserved.
 
 .. table:: ``CTRL`` (0x004)
 
