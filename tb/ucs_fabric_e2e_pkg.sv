@@ -35,12 +35,26 @@ package ucs_fabric_e2e_pkg;
   // A decision commits unless te is ta+1 or ta+2 (the decision window), at both element types
   localparam int E2E_MIN_DECIDED = 3;
   localparam int E2E_HISTORY_FRAMES = 8;
+  // Skewed injection. Each front has its own ta (its first active bit); ta and the offsets above
+  // are per front. A front forwards its routing byte even when its own frame is cut, so a routing
+  // byte for back b arrives from front f at ta_f+3 whenever an input of f active at ta_f names b.
+  // The back's ta is the earliest arrival, ta_b = min(ta_f)+3 over those fronts; a front whose
+  // routing byte arrives later is a late input at the back (no request, acks 0, bytes dropped).
+  // Back b's data window is [ta_b+5, te+6), and its ack window [ta_b+5, te+6) on the winning link.
+  // Port-controller acknowledgement window [ta+10, te+3) of the fabric section: the ack to an
+  // input there is ack_from_output[q](t-4) if its cell was delivered on q, 0 otherwise.
+  localparam int E2E_PC_OPEN = 10;
+  localparam int E2E_PC_LATENCY = 4;
 
   typedef struct {
     int ts;
-    int ta;
+    int ta;  // earliest ta of any front, -1 for an inactive frame
     int te;
-    bit decided;
+    bit decided;  // some front's decision committed
+    int ta_front[E2E_BACKS];  // ta of each front element, -1 for none
+    bit [3:0] front_decided;
+    int ta_back[E2E_BACKS];  // front ta of the earliest routing byte for each back, -1 for none
+    bit [3:0] back_decided;
     bit [15:0] active;
     int delivered[E2E_PORTS];  // input port delivered on each output, -1 for none
   } ucs_e2e_frame_t;
@@ -75,6 +89,17 @@ package ucs_fabric_e2e_pkg;
     int ack_edges_checked;
     int ack_positive;
     int ack_previous_frame;
+    // Skewed injection and the port-controller acknowledgement check
+    int frames_skewed;
+    int inputs_late_front;
+    int links_late_back;
+    int cells_lost_front;
+    int cells_lost_back;
+    int cells_acked;
+    int cells_refused;
+    int cells_ack_toggled;
+    int pc_ack_edges_checked;
+    int resets_async;
     local bit lookup_previous;
     int edges_skipped;
     local int last_progress;
@@ -96,6 +121,16 @@ package ucs_fabric_e2e_pkg;
       ack_edges_checked = 0;
       ack_positive = 0;
       ack_previous_frame = 0;
+      frames_skewed = 0;
+      inputs_late_front = 0;
+      links_late_back = 0;
+      cells_lost_front = 0;
+      cells_lost_back = 0;
+      cells_acked = 0;
+      cells_refused = 0;
+      cells_ack_toggled = 0;
+      pc_ack_edges_checked = 0;
+      resets_async = 0;
       lookup_previous = 1'b0;
       edges_skipped = 0;
       last_progress = 0;
@@ -124,10 +159,12 @@ package ucs_fabric_e2e_pkg;
       return dout_hist[edge_idx][8*port+:8];
     endfunction
 
-    // One edge of the fabric pins, as the next rising edge samples them
+    // One edge of the fabric pins, as the next rising edge samples them. reset_before: rst_n
+    // was high at this edge but pulsed low since the previous one, so every flop starts this
+    // edge from its reset value and this edge's inputs (frame start included) are live.
     function void sample (input bit rst_n, input bit frame_start, input bit [127:0] data_in,
                           input bit [15:0] ack_from_output, input bit [127:0] data_out,
-                          input bit [15:0] ack_to_input);
+                          input bit [15:0] ack_to_input, input bit reset_before = 1'b0);
       int now;
       now = rst_hist.size();
       rst_hist.push_back(rst_n);
@@ -135,7 +172,7 @@ package ucs_fabric_e2e_pkg;
       ackin_hist.push_back(ack_from_output);
       dout_hist.push_back(data_out);
       ackout_hist.push_back(ack_to_input);
-      if (!rst_n) begin
+      if (!rst_n || reset_before) begin
         // Reset clears every element: frames in flight are dropped and their edges skipped
         if (data_out != '0 || ack_to_input != '0) begin
           fail($sformatf("edge %0d: outputs not at their reset value during reset", now));
@@ -147,7 +184,8 @@ package ucs_fabric_e2e_pkg;
         data_cursor = now + 1;
         ack_cursor = now + 1;
         last_progress = now;
-        return;
+        if (reset_before) resets_async++;
+        if (!rst_n) return;
       end
       if (!armed) return;
       if (frame_start) ts_pending.push_back(now + E2E_FRONT_FS_DELAY);
@@ -171,7 +209,7 @@ package ucs_fabric_e2e_pkg;
     local function bit back_ack(int front, int back, int u);
       lookup_previous = 1'b0;
       foreach (recent[m]) begin
-        if (recent[m].decided && u >= recent[m].ta + E2E_DATA_OPEN &&
+        if (recent[m].back_decided[back] && u >= recent[m].ta_back[back] + E2E_DATA_OPEN &&
             u < recent[m].te + E2E_DATA_CLOSE) begin
           for (int o = 0; o < E2E_LINKS; o++) begin
             int d;
@@ -192,56 +230,82 @@ package ucs_fabric_e2e_pkg;
       bit [7:0] route[E2E_PORTS];
       int win_status[E2E_PORTS];  // 1 front winner, 0 not, -1 not decidable from the outputs
       bit [15:0] eligible;
+      bit [3:0] on_time[E2E_BACKS];  // bit f: front f's routing byte for this back is on time
       int ta;
       int window_open;
       fr.ts = ts;
       fr.te = te;
       ta = find_ta(ts, te, 0, E2E_PORTS);
       fr.ta = ta;
-      fr.decided = (ta >= 0) && (te - ta >= E2E_MIN_DECIDED);
       fr.active = '0;
+      fr.front_decided = '0;
+      fr.back_decided = '0;
       for (int q = 0; q < E2E_PORTS; q++) fr.delivered[q] = -1;
-      // The end-to-end offsets hold when every active front sees its routing bytes at one ta
+      // Each front decides from its own first active bit
       for (int f = 0; f < E2E_BACKS; f++) begin
-        int ta_front;
-        ta_front = find_ta(ts, te, 4 * f, 4);
-        if (ta_front >= 0 && ta_front != ta) begin
-          fail($sformatf(
-               "stimulus: front %0d sees ta=%0d, another front ta=%0d (frame ts=%0d)",
-               f,
-               ta_front,
-               ta,
-               ts
-               ));
-        end
+        fr.ta_front[f] = find_ta(ts, te, 4 * f, 4);
+        fr.front_decided[f] = (fr.ta_front[f] >= 0) && (te - fr.ta_front[f] >= E2E_MIN_DECIDED);
       end
       for (int p = 0; p < E2E_PORTS; p++) begin
-        route[p] = (ta >= 0) ? in_byte(ta, p) : 8'h00;
-        fr.active[p] = (ta >= 0) && route[p][0];
+        int ta_f;
+        ta_f = fr.ta_front[p/4];
+        route[p] = (ta_f >= 0) ? in_byte(ta_f, p) : 8'h00;
+        fr.active[p] = (ta_f >= 0) && route[p][0];
+        // An input whose active bit rises after its front's ta makes no request
+        if (ta_f >= 0 && !fr.active[p] && find_ta(ta_f, te, p, 1) >= 0) inputs_late_front++;
       end
+      // Each back's ta is the earliest routing byte forwarded to it; later fronts are late there
+      for (int b = 0; b < E2E_BACKS; b++) begin
+        fr.ta_back[b] = -1;
+        on_time[b] = '0;
+        for (int f = 0; f < E2E_BACKS; f++) begin
+          if (link_group(fr, route, f, b) == '0) continue;
+          if (fr.ta_back[b] < 0 || fr.ta_front[f] < fr.ta_back[b]) fr.ta_back[b] = fr.ta_front[f];
+        end
+        fr.back_decided[b] = (fr.ta_back[b] >= 0) && (te - fr.ta_back[b] >= E2E_MIN_DECIDED);
+        for (int f = 0; f < E2E_BACKS; f++) begin
+          if (link_group(fr, route, f, b) == '0) continue;
+          if (fr.ta_front[f] == fr.ta_back[b]) on_time[b][f] = 1'b1;
+          else if (fr.front_decided[f]) links_late_back++;
+        end
+      end
+      fr.decided = |fr.front_decided;
       frames_checked++;
       if (ta >= 0) frames_active++;
-      if (ta >= 0 && !fr.decided) frames_cut++;
-      if (fr.decided) cells_sent += $countones(fr.active);
+      for (int f = 0; f < E2E_BACKS; f++) begin
+        if (fr.ta_front[f] >= 0 && fr.ta_front[f] != ta) begin
+          frames_skewed++;
+          break;
+        end
+      end
+      for (int f = 0; f < E2E_BACKS; f++) begin
+        if (fr.ta_front[f] >= 0 && !fr.front_decided[f]) begin
+          frames_cut++;
+          break;
+        end
+      end
+      for (int p = 0; p < E2E_PORTS; p++) if (fr.active[p] && fr.front_decided[p/4]) cells_sent++;
 
-      // Data: zero up to the window, then exactly one whole cell or zero on every output
-      window_open = fr.decided ? ta + E2E_DATA_OPEN : te + E2E_DATA_CLOSE;
+      // Data: zero up to the back's window, then exactly one whole on-time cell or zero
       for (int q = 0; q < E2E_PORTS; q++) begin
         int match_count;
         int match_port;
         bit all_zero;
+        bit [1:0] back;
+        back = 2'(q / E2E_LINKS);
+        window_open = fr.back_decided[back] ? fr.ta_back[back] + E2E_DATA_OPEN : te + E2E_DATA_CLOSE;
         for (int t = data_cursor; t < window_open; t++) begin
           zero_bytes_checked++;
           if (out_byte(t, q) != 8'h00) begin
             fail($sformatf(
-                 "output %0d edge %0d: 0x%02h outside any cell window (frame ts=%0d ta=%0d te=%0d)%s",
+                 "output %0d edge %0d: 0x%02h outside any cell window (frame ts=%0d, first ta for this back %0d, te=%0d)%s",
                  q,
                  t,
                  out_byte(
                      t, q
                  ),
                  ts,
-                 ta,
+                 fr.ta_back[back],
                  te,
                  source_of(
                      t, q
@@ -250,7 +314,7 @@ package ucs_fabric_e2e_pkg;
             break;
           end
         end
-        if (!fr.decided) continue;
+        if (!fr.back_decided[back]) continue;
         match_count = 0;
         match_port = -1;
         all_zero = 1'b1;
@@ -259,7 +323,7 @@ package ucs_fabric_e2e_pkg;
         end
         for (int p = 0; p < E2E_PORTS; p++) begin
           bit same;
-          if (!fr.active[p] || dest(route[p]) != q) continue;
+          if (!fr.active[p] || dest(route[p]) != q || !on_time[back][p/4]) continue;
           same = 1'b1;
           for (int t = window_open; t < te + E2E_DATA_CLOSE; t++) begin
             if (out_byte(t, q) != in_byte(t - E2E_DATA_LATENCY, p)) same = 1'b0;
@@ -280,14 +344,14 @@ package ucs_fabric_e2e_pkg;
           for (int t = window_open; t < te + E2E_DATA_CLOSE; t++) begin
             if (out_byte(t, q) != 8'h00) begin
               fail($sformatf(
-                   "output %0d edge %0d: 0x%02h is not a whole cell routed to it (frame ts=%0d ta=%0d te=%0d)%s",
+                   "output %0d edge %0d: 0x%02h is not a whole on-time cell routed to it (frame ts=%0d, first ta for this back %0d, te=%0d)%s",
                    q,
                    t,
                    out_byte(
                        t, q
                    ),
                    ts,
-                   ta,
+                   fr.ta_back[back],
                    te,
                    source_of(
                        t, q
@@ -302,117 +366,127 @@ package ucs_fabric_e2e_pkg;
       end
       data_cursor = te + E2E_DATA_CLOSE;
 
-      // Grants: one cell per front link, priority at both stages, no idle output with a request
+      // Grants: one cell per front link, priority at both stages, no idle output with an on-time
+      // request
       eligible = '0;
       for (int p = 0; p < E2E_PORTS; p++) win_status[p] = 0;
-      if (fr.decided) begin
-        for (int f = 0; f < E2E_BACKS; f++) begin
-          for (int b = 0; b < E2E_BACKS; b++) begin
-            bit [15:0] group;
-            bit any_high;
-            int delivered_count;
-            bit reachable;
-            group = link_group(fr, route, f, b);
-            if (group == '0) continue;
-            any_high = 1'b0;
-            for (int p = 4 * f; p < 4 * f + 4; p++) begin
-              if (group[p] && route[p][1]) any_high = 1'b1;
-            end
-            for (int p = 4 * f; p < 4 * f + 4; p++) begin
-              if (group[p] && (route[p][1] || !any_high)) eligible[p] = 1'b1;
-            end
-            delivered_count = 0;
-            reachable = 1'b0;
-            for (int p = 4 * f; p < 4 * f + 4; p++) begin
-              if (!group[p]) continue;
-              if (fr.delivered[dest(route[p])] == p) begin
-                delivered_count++;
-                if (!eligible[p]) begin
-                  fail($sformatf(
-                       "input %0d (low front priority) delivered over a high-priority cell for back %0d (frame ts=%0d)",
-                       p,
-                       b,
-                       ts
-                       ));
-                end
-              end
-              if (eligible[p] && fr.delivered[dest(route[p])] >= 0) reachable = 1'b1;
-            end
-            if (delivered_count > 1) begin
-              fail($sformatf(
-                   "front %0d delivered %0d cells over its one link to back %0d (frame ts=%0d)",
-                   f,
-                   delivered_count,
-                   b,
-                   ts
-                   ));
-            end
-            // The front winner requests one of the eligible cells' back outputs, which then
-            // has a winner: so one of those outputs carries a cell.
-            if (!reachable) begin
-              fail($sformatf(
-                   "front %0d has cells for back %0d but none of their outputs carries a cell (frame ts=%0d)",
-                   f,
-                   b,
-                   ts
-                   ));
-            end
-            for (int p = 4 * f; p < 4 * f + 4; p++) begin
-              if (!group[p]) continue;
-              if (fr.delivered[dest(route[p])] == p) win_status[p] = 1;
-              else if (delivered_count > 0 || !eligible[p]) win_status[p] = 0;
-              else if ($countones(group & eligible) == 1) win_status[p] = 1;
-              else win_status[p] = -1;
-            end
+      for (int f = 0; f < E2E_BACKS; f++) begin
+        // A cut front commits nothing and its ack window is empty
+        if (!fr.front_decided[f]) continue;
+        for (int b = 0; b < E2E_BACKS; b++) begin
+          bit [15:0] group;
+          bit any_high;
+          int delivered_count;
+          bit reachable;
+          group = link_group(fr, route, f, b);
+          if (group == '0) continue;
+          any_high = 1'b0;
+          for (int p = 4 * f; p < 4 * f + 4; p++) begin
+            if (group[p] && route[p][1]) any_high = 1'b1;
           end
-        end
-        // Back priority: a front whose every eligible cell asks for output q at high back
-        // priority certainly presents a high request to q, so a low one cannot win q.
-        for (int q = 0; q < E2E_PORTS; q++) begin
-          int d;
-          d = fr.delivered[q];
-          if (d < 0 || route[d][5]) continue;
-          for (int f = 0; f < E2E_BACKS; f++) begin
-            bit [15:0] elig_group;
-            bit certain_high;
-            if (f == d / 4) continue;
-            elig_group = link_group(fr, route, f, q / 4) & eligible;
-            if (elig_group == '0) continue;
-            certain_high = 1'b1;
-            for (int p = 4 * f; p < 4 * f + 4; p++) begin
-              if (elig_group[p] && (dest(route[p]) != q || !route[p][5])) certain_high = 1'b0;
+          for (int p = 4 * f; p < 4 * f + 4; p++) begin
+            if (group[p] && (route[p][1] || !any_high)) eligible[p] = 1'b1;
+          end
+          delivered_count = 0;
+          reachable = 1'b0;
+          for (int p = 4 * f; p < 4 * f + 4; p++) begin
+            if (!group[p]) continue;
+            if (fr.delivered[dest(route[p])] == p) begin
+              delivered_count++;
+              if (!eligible[p]) begin
+                fail($sformatf(
+                     "input %0d (low front priority) delivered over a high-priority cell for back %0d (frame ts=%0d)",
+                     p,
+                     b,
+                     ts
+                     ));
+              end
             end
-            if (certain_high) begin
-              fail($sformatf(
-                   "input %0d (low back priority) won output %0d over front %0d's high-priority request (frame ts=%0d)",
-                   d,
-                   q,
-                   f,
-                   ts
-                   ));
+            if (eligible[p] && fr.delivered[dest(route[p])] >= 0) reachable = 1'b1;
+          end
+          if (delivered_count > 1) begin
+            fail($sformatf(
+                 "front %0d delivered %0d cells over its one link to back %0d (frame ts=%0d)",
+                 f,
+                 delivered_count,
+                 b,
+                 ts
+                 ));
+          end
+          // The front winner requests one of the eligible cells' back outputs, which then has a
+          // winner if the request is on time and the back's decision commits
+          if (!reachable && on_time[b][f] && fr.back_decided[b]) begin
+            fail($sformatf(
+                 "front %0d has cells for back %0d but none of their outputs carries a cell (frame ts=%0d)",
+                 f,
+                 b,
+                 ts
+                 ));
+          end
+          for (int p = 4 * f; p < 4 * f + 4; p++) begin
+            if (!group[p]) continue;
+            if (fr.delivered[dest(route[p])] == p) win_status[p] = 1;
+            else if (delivered_count > 0 || !eligible[p]) win_status[p] = 0;
+            else if ($countones(group & eligible) == 1) win_status[p] = 1;
+            else win_status[p] = -1;
+            if (win_status[p] == 0) cells_lost_front++;
+            if (win_status[p] == 1 && fr.delivered[dest(
+                    route[p]
+                )] != p && on_time[b][f] && fr.back_decided[b]) begin
+              cells_lost_back++;
             end
           end
         end
       end
+      // Back priority: an on-time front whose every eligible cell asks for output q at high back
+      // priority certainly presents a high request to q, so a low one cannot win q.
+      for (int q = 0; q < E2E_PORTS; q++) begin
+        int d;
+        d = fr.delivered[q];
+        if (d < 0 || route[d][5]) continue;
+        for (int f = 0; f < E2E_BACKS; f++) begin
+          bit [15:0] elig_group;
+          bit certain_high;
+          if (f == d / 4 || !on_time[q/4][f] || !fr.front_decided[f]) continue;
+          elig_group = link_group(fr, route, f, q / 4) & eligible;
+          if (elig_group == '0) continue;
+          certain_high = 1'b1;
+          for (int p = 4 * f; p < 4 * f + 4; p++) begin
+            if (elig_group[p] && (dest(route[p]) != q || !route[p][5])) certain_high = 1'b0;
+          end
+          if (certain_high) begin
+            fail($sformatf(
+                 "input %0d (low back priority) won output %0d over front %0d's high-priority request (frame ts=%0d)",
+                 d,
+                 q,
+                 f,
+                 ts
+                 ));
+          end
+        end
+      end
 
-      // Acknowledgements: 0 up to ta+5, then the front winner's link ack, 0 for everyone else
+      // Acknowledgements: 0 up to the front's ta+5, then the front winner's link ack, 0 for
+      // everyone else
       recent.push_front(fr);
       if (recent.size() > E2E_HISTORY_FRAMES) void'(recent.pop_back());
       for (int t = ack_cursor; t < te + E2E_ACK_CLOSE; t++) begin
         for (int p = 0; p < E2E_PORTS; p++) begin
           bit got;
           bit link_ack;
-          got = ackout_hist[t][p];
+          int ta_f;
+          ta_f = fr.ta_front[p/4];
+          got  = ackout_hist[t][p];
           ack_edges_checked++;
-          if (!fr.decided || t < ta + E2E_ACK_OPEN || t < ts + E2E_ACK_START || !fr.active[p] ||
-              win_status[p] == 0) begin
+          if (!fr.front_decided[p/4] || t < ta_f + E2E_ACK_OPEN || t < ts + E2E_ACK_START ||
+              !fr.active[p] || win_status[p] == 0) begin
             if (got) begin
               fail($sformatf(
                    "ack to input %0d edge %0d: 1 where no acknowledgement may pass (frame ts=%0d ta=%0d te=%0d)",
                    p,
                    t,
                    ts,
-                   ta,
+                   ta_f,
                    te
                    ));
             end
@@ -428,7 +502,7 @@ package ucs_fabric_e2e_pkg;
                  link_ack,
                  route[p][3:2],
                  ts,
-                 ta,
+                 ta_f,
                  te
                  ));
           end
@@ -437,7 +511,56 @@ package ucs_fabric_e2e_pkg;
         end
       end
       ack_cursor = te + E2E_ACK_CLOSE;
+      check_pc_acks(fr);
       results.push_back(fr);
+    endfunction
+
+    // The port controller's view over [ta+10, te+3) of each front: a positive ack means the cell
+    // was delivered on the output it names while that output acknowledged it, four edges
+    // earlier; a cell lost anywhere (front, back, late at the back) sees only 0 there.
+    local function void check_pc_acks(ucs_e2e_frame_t fr);
+      for (int p = 0; p < E2E_PORTS; p++) begin
+        int out_port;
+        int high_edges;
+        int window_edges;
+        int ta_f;
+        ta_f = fr.ta_front[p/4];
+        if (ta_f < 0) continue;
+        out_port = -1;
+        for (int q = 0; q < E2E_PORTS; q++) if (fr.delivered[q] == p) out_port = q;
+        high_edges   = 0;
+        window_edges = 0;
+        for (int t = ta_f + E2E_PC_OPEN; t < fr.te + E2E_ACK_CLOSE; t++) begin
+          bit expected;
+          bit got;
+          expected = (out_port >= 0) && ackin_hist[t-E2E_PC_LATENCY][out_port];
+          got = ackout_hist[t][p];
+          pc_ack_edges_checked++;
+          window_edges++;
+          if (expected) high_edges++;
+          if (got != expected) begin
+            fail($sformatf(
+                 "port-controller ack to input %0d edge %0d: %0b, but its cell was %s (frame ts=%0d ta=%0d te=%0d)",
+                 p,
+                 t,
+                 got,
+                 (out_port < 0) ? "not delivered" : $sformatf(
+                     "delivered on output %0d with ack_from_output %0b at edge %0d",
+                     out_port,
+                     expected,
+                     t - E2E_PC_LATENCY
+                 ),
+                 fr.ts,
+                 ta_f,
+                 fr.te
+                 ));
+          end
+        end
+        if (out_port < 0 || window_edges == 0) continue;
+        if (high_edges == window_edges) cells_acked++;
+        else if (high_edges == 0) cells_refused++;
+        else cells_ack_toggled++;
+      end
     endfunction
 
     local function bit [15:0] link_group(ucs_e2e_frame_t fr, bit [7:0] route[E2E_PORTS], int front,

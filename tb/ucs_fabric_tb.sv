@@ -5,10 +5,18 @@ module ucs_fabric_tb;
   import ucs_model_pkg::*;
   import ucs_fabric_e2e_pkg::*;
 
-  localparam int CLK_HALF = 5;
+  // Half a clock period in time units: fine enough to place a reset pulse inside a cycle
+  localparam int CLK_HALF = 50;
+  localparam int CLK_PERIOD = 2 * CLK_HALF;
+  // Inputs change at the falling edge; outputs are compared just before the rising edge, where
+  // they are the values that edge samples, also after a reset pulse inside the cycle
+  localparam int SAMPLE_DELAY = CLK_HALF - 1;
+  // Time from a reset pulse's fall to the check that every output took its reset value
+  localparam int RESET_CHECK_DELAY = 1;
   localparam int PORTS = 16;
   // The routing byte is placed relative to the front elements' delayed frame start
   localparam int FRONT_FS_DELAY = 5;
+  localparam int BACK_FS_DELAY = 8;
   // Edges after the closing frame start: the last closed frame's outputs run to te+6
   localparam int TAIL_EDGES = 24;
   // Cycle watchdog: a frame must complete at least this often, and the run must end
@@ -21,9 +29,16 @@ module ucs_fabric_tb;
   localparam int ACK_HIGH = 0;
   localparam int ACK_RANDOM = 1;
   localparam int ACK_BURSTY = 2;
+  // Per frame and per output: held high, held low, or toggling at random
+  localparam int ACK_PER_FRAME = 3;
 
   logic clk;
-  logic rst_n;
+  // rst_n is the bench's synchronous reset (driven at falling edges with the other inputs)
+  // combined with the asynchronous pulses placed inside a cycle
+  logic rst_n_sync;
+  logic rst_n_pulse;
+  wire  rst_n;
+  assign rst_n = rst_n_sync & rst_n_pulse;
   logic frame_start;
   logic [127:0] data_in;
   logic [15:0] ack_from_output;
@@ -57,11 +72,15 @@ module ucs_fabric_tb;
   int frame_te[$];
   int ack_mode;
   bit [15:0] bursty_ack;
+  bit [15:0] frame_ack_high;
+  bit [15:0] frame_ack_toggle;
   int cells_planned;
+  int late_cells_planned;
 
   string test_name;
   int seed;
   bit no_model;
+  bit long_pulses_only;
   int load_percent;
   int frame_count;
   string test_error;
@@ -86,8 +105,9 @@ module ucs_fabric_tb;
 
   function automatic bit [15:0] next_ack();
     case (ack_mode)
-      ACK_HIGH:   return '1;
+      ACK_HIGH: return '1;
       ACK_RANDOM: return 16'($urandom) | 16'($urandom);
+      ACK_PER_FRAME: return frame_ack_high | (frame_ack_toggle & 16'($urandom));
       default: begin
         if ($urandom_range(0, 9) == 0) bursty_ack = 16'($urandom);
         return bursty_ack;
@@ -129,29 +149,45 @@ module ucs_fabric_tb;
   // at ta = ts + ta_offset on every port with a cell, the cell up to te = ta + cell_len.
   function automatic void add_frame(int ta_offset, int cell_len, bit [15:0] valid,
                                     bit [127:0] routes);
+    int start[PORTS];
+    for (int p = 0; p < PORTS; p++) start[p] = ta_offset;
+    add_frame_skewed(start, ta_offset + cell_len, valid, routes);
+    if (cell_len >= 3) cells_planned += $countones(valid);
+  endfunction
+
+  // The same with a routing byte at ts + start[p] for each port p with a cell, and te = ts +
+  // te_offset. A front's ta is its earliest start; a later start on that front is a late input.
+  function automatic void add_frame_skewed(int start[PORTS], int te_offset, bit [15:0] valid,
+                                           bit [127:0] routes);
     int ts;
-    int ta;
     int te;
-    bit [3:0] front_busy;
+    int front_ta[4];
     ts = next_fs_edge + FRONT_FS_DELAY;
-    ta = ts + ta_offset;
-    te = ta + cell_len;
+    te = ts + te_offset;
     grow(te + 1);
     sched_fs[next_fs_edge] = 1'b1;
-    for (int f = 0; f < 4; f++) front_busy[f] = |valid[4*f+:4];
+    for (int f = 0; f < 4; f++) begin
+      front_ta[f] = -1;
+      for (int p = 4 * f; p < 4 * f + 4; p++) begin
+        if (valid[p] && (front_ta[f] < 0 || ts + start[p] < front_ta[f]))
+          front_ta[f] = ts + start[p];
+      end
+    end
     for (int t = ts + 1; t <= te; t++) begin
       for (int p = 0; p < PORTS; p++) begin
         bit [7:0] value;
-        if (valid[p] && t == ta) value = routes[8*p+:8];
-        else if (valid[p] && t > ta) value = payload(p, frame_no, t - ta);
-        // Late active bits on idle ports of an active front go nowhere; the byte at te
-        // belongs to the next frame's ts and is never a routing byte
-        else if (t == te || (t > ta && front_busy[p/4])) value = any_byte();
+        if (valid[p] && t == ts + start[p]) value = routes[8*p+:8];
+        else if (valid[p] && t > ts + start[p]) value = payload(p, frame_no, t - ts - start[p]);
+        // Late active bits on ports of an active front go nowhere; the byte at te belongs to
+        // the next frame's ts and is never a routing byte
+        else if (t == te || (front_ta[p/4] >= 0 && t > front_ta[p/4])) value = any_byte();
         else value = idle_byte();
         sched_din[t][8*p+:8] = value;
       end
     end
-    if (cell_len >= 3) cells_planned += $countones(valid);
+    for (int p = 0; p < PORTS; p++) begin
+      if (valid[p] && ts + start[p] > front_ta[p/4] && ts + start[p] < te) late_cells_planned++;
+    end
     frame_te.push_back(te);
     next_fs_edge = te - FRONT_FS_DELAY;
     frame_no++;
@@ -180,6 +216,48 @@ module ucs_fabric_tb;
       end
     end
     next_fs_edge = first_edge + edges + gap;
+  endfunction
+
+  // Asynchronous reset pulses, one record each, in edge order. Pulse n falls pulse_fall[n] time
+  // units after rising edge pulse_edge[n]-1. A short one rises again pulse_rise[n] units after
+  // that edge, before edge pulse_edge[n]: rst_n is high at every edge, yet the flops start edge
+  // pulse_edge[n] from their reset values, one edge earlier than a reset sampled low there. A
+  // long one holds rst_n low at pulse_long[n] edges from pulse_edge[n] and is released at the
+  // falling edge, as from a reset synchronizer: half a period from either rising edge.
+  int pulse_edge[$];
+  int pulse_fall[$];
+  int pulse_rise[$];
+  int pulse_long[$];
+  // Per edge: a pulse follows this edge (the model steps it in reset); a short pulse came
+  // before this edge (the end-to-end checker restarts here); rst_n low here comes from a pulse
+  bit pulse_after_edge[int];
+  bit pulse_before_edge[int];
+  bit pulse_holds_edge[int];
+  // Cover counts of the pulses as driven
+  int pulses_short;
+  int pulses_long;
+  int pulses_cleared_live;
+  int pulses_fs_in_front_line;
+  int pulses_fs_in_back_line;
+  int pulses_fs_next_edge;
+  int pulses_in_decision_window;
+
+  function automatic void add_async_reset(int reset_edge, int long_edges, int gap);
+    int fall;
+    // The fall leaves time for the reset-value check before the next rising edge
+    fall = $urandom_range(1, SAMPLE_DELAY + CLK_HALF - RESET_CHECK_DELAY);
+    pulse_edge.push_back(reset_edge);
+    pulse_fall.push_back(fall);
+    pulse_long.push_back(long_edges);
+    pulse_after_edge[reset_edge-1] = 1'b1;
+    if (long_edges == 0) begin
+      pulse_rise.push_back($urandom_range(fall + RESET_CHECK_DELAY, CLK_PERIOD - 1));
+      pulse_before_edge[reset_edge] = 1'b1;
+    end else begin
+      pulse_rise.push_back(0);
+      for (int t = reset_edge; t < reset_edge + long_edges; t++) pulse_holds_edge[t] = 1'b1;
+    end
+    add_reset(reset_edge, long_edges, gap);
   endfunction
 
   function automatic void close_schedule();
@@ -393,6 +471,89 @@ module ucs_fabric_tb;
     add_random_frames(8, 100, 16'hFFFF, 16'hFFFF, 1'b0);
   endfunction
 
+  // Asynchronous reset pulses, short and long, in every place of a frame: in the cell, inside
+  // the decision window, and with a frame start in the front or only in the back delay line.
+  // Random bytes with active bits run between the reset and the next frame start, so a frame
+  // start left in a delay line would start a frame that decides on them.
+  function automatic void build_async_reset();
+    ack_mode = ACK_RANDOM;
+    add_reset(0, 3, 1);
+    for (int n = 0; n < 24; n++) begin
+      int place;
+      int long_edges;
+      int reset_edge;
+      add_random_frames(4, 100, 16'hFFFF, 16'hFFFF, 1'b0);
+      place = n % 4;
+      long_edges = (n % 8 < 4 && !long_pulses_only) ? 0 : $urandom_range(1, 5);
+      if (place < 2) begin
+        int ta;
+        add_frame(2, 14, '1, {$urandom, $urandom, $urandom, $urandom} | {16{8'h01}});
+        ta = frame_te[frame_te.size()-1] - 14;
+        // Edges ta+1 and ta+2 start from reset: the decision window; else in the cell
+        reset_edge = (place == 0) ? ta + $urandom_range(1, 2) : ta + $urandom_range(3, 16);
+        if (place == 0) pulses_in_decision_window++;
+      end else begin
+        // A frame start at edge next_fs_edge, then the pulse while it is in a delay line
+        grow(next_fs_edge + 1);
+        sched_fs[next_fs_edge] = 1'b1;
+        reset_edge = next_fs_edge + ((place == 2) ? $urandom_range(1, FRONT_FS_DELAY) :
+                                     $urandom_range(FRONT_FS_DELAY + 1, BACK_FS_DELAY));
+      end
+      add_async_reset(reset_edge, long_edges, (n % 3 == 0) ? 0 : $urandom_range(1, 12));
+    end
+    add_random_frames(8, 100, 16'hFFFF, 16'hFFFF, 1'b0);
+  endfunction
+
+  // Skewed injection: every front has its own ta, and inputs of one front start in different
+  // cycles (the late ones make no request). The output side refuses or accepts per frame and
+  // output, held over the frame or toggling.
+  function automatic void add_skewed_frames(int frames, int load);
+    for (int n = 0; n < frames; n++) begin
+      int start[PORTS];
+      int front_ta[4];
+      int earliest;
+      int latest;
+      int te_offset;
+      int kind;
+      bit [15:0] valid;
+      bit [127:0] routes;
+      valid = '0;
+      routes = '0;
+      // Half the frames share one base ta over the fronts, the rest draw one per front
+      earliest = $urandom_range(1, 5);
+      for (int f = 0; f < 4; f++) begin
+        front_ta[f] = ($urandom_range(0, 1) == 0) ? earliest : earliest + $urandom_range(0, 4);
+      end
+      latest = earliest;
+      for (int p = 0; p < PORTS; p++) begin
+        if ($urandom_range(0, 99) >= load) continue;
+        valid[p] = 1'b1;
+        routes[8*p+:8] = route_byte($urandom_range(0, PORTS - 1), 1'($urandom), 1'($urandom));
+        // One input in five starts late on its front
+        start[p] = front_ta[p/4] + (($urandom_range(0, 4) == 0) ? $urandom_range(1, 4) : 0);
+        if (start[p] > latest) latest = start[p];
+      end
+      kind = $urandom_range(0, 9);
+      // Mostly long enough for every front; sometimes cut at the earliest or the latest front
+      if (kind == 0) te_offset = earliest + $urandom_range(1, 2);
+      else if (kind == 1) te_offset = latest + $urandom_range(1, 2);
+      else te_offset = latest + $urandom_range(3, 20);
+      for (int q = 0; q < PORTS; q++) begin
+        int mode;
+        mode = $urandom_range(0, 9);
+        frame_ack_high[q] = mode < 4;
+        frame_ack_toggle[q] = mode >= 7;
+      end
+      add_frame_skewed(start, te_offset, valid, routes);
+    end
+  endfunction
+
+  function automatic void build_skew();
+    ack_mode = ACK_PER_FRAME;
+    add_reset(0, 3, 1);
+    add_skewed_frames(frame_count, load_percent);
+  endfunction
+
   // ---------------------------------------------------------------- checks after the run
   function automatic void check_rotations();
     foreach (rot_group[g]) begin
@@ -462,6 +623,49 @@ module ucs_fabric_tb;
     return ($countones(same_front) > 1) ? same_front : rot_group[g];
   endfunction
 
+  function automatic void require_cover(string what, int count);
+    if (count == 0) fail_test($sformatf("cover: %s never happened", what));
+  endfunction
+
+  // Each case a run exists for must have happened in it
+  function automatic void check_case_covers();
+    if (test_name == "async_reset") begin
+      if (!long_pulses_only) require_cover("short reset pulse", pulses_short);
+      require_cover("long reset pulse", pulses_long);
+      require_cover("reset pulse on live outputs", pulses_cleared_live);
+      require_cover("reset pulse with a frame start in the front delay line",
+                    pulses_fs_in_front_line);
+      require_cover("reset pulse with a frame start only in the back delay line",
+                    pulses_fs_in_back_line);
+      if (!long_pulses_only) begin
+        require_cover("frame start on the edge after a short pulse", pulses_fs_next_edge);
+      end
+      require_cover("reset pulse inside the decision window", pulses_in_decision_window);
+      if (e2e.resets_async != pulses_short) begin
+        fail_test($sformatf(
+                  "end-to-end checker restarted after %0d of %0d short pulses",
+                  e2e.resets_async,
+                  pulses_short
+                  ));
+      end
+      if (pulses_short + pulses_long != pulse_edge.size()) begin
+        fail_test($sformatf(
+                  "%0d of %0d reset pulses driven", pulses_short + pulses_long, pulse_edge.size()));
+      end
+    end
+    if (test_name == "skew") begin
+      require_cover("fronts with different ta in one frame", e2e.frames_skewed);
+      require_cover("late input at a front", late_cells_planned);
+      require_cover("late input at a front seen at the pins", e2e.inputs_late_front);
+      require_cover("front link late at its back", e2e.links_late_back);
+      require_cover("cell lost at the front", e2e.cells_lost_front);
+      require_cover("cell lost at the back", e2e.cells_lost_back);
+      require_cover("delivered cell acknowledged", e2e.cells_acked);
+      require_cover("delivered cell refused by its output", e2e.cells_refused);
+      require_cover("delivered cell with a toggling output acknowledgement", e2e.cells_ack_toggled);
+    end
+  endfunction
+
   // ---------------------------------------------------------------- run
   int mismatches;
   int compared_edges;
@@ -469,17 +673,20 @@ module ucs_fabric_tb;
 
   task automatic run_schedule();
     bit [127:0] exp_data;
-    bit [ 15:0] exp_ack;
-    bit [ 31:0] known;
+    bit [15:0] exp_ack;
+    bit [31:0] known;
+    bit rst_edge;
     for (int t = 0; t < sched_rst.size(); t++) begin
       @(negedge clk);
-      rst_n = sched_rst[t];
+      rst_n_sync = sched_rst[t] | pulse_holds_edge.exists(t);
       frame_start = sched_fs[t];
       data_in = sched_din[t];
       ack_from_output = sched_ack[t];
-      #1;
+      #(SAMPLE_DELAY);
+      // rst_n as edge t samples it; the pulser drives the pin, the schedule says what it is
+      rst_edge = sched_rst[t];
       if (!no_model) begin
-        model.get_outputs(rst_n, exp_data, exp_ack);
+        model.get_outputs(rst_edge, exp_data, exp_ack);
         known = model.known_mask();
         for (int q = 0; q < PORTS; q++) begin
           if (known[q] && data_out[8*q+:8] !== exp_data[8*q+:8]) begin
@@ -498,9 +705,11 @@ module ucs_fabric_tb;
           end
         end
         if (known == '1) compared_edges++;
-        model.step(rst_n, frame_start, data_in, ack_from_output);
+        // A pulse before the next edge leaves the reset state for it, as a reset at this edge does
+        model.step(rst_edge && !pulse_after_edge.exists(t), frame_start, data_in, ack_from_output);
       end
-      e2e.sample(rst_n, frame_start, data_in, ack_from_output, data_out, ack_to_input);
+      e2e.sample(rst_edge, frame_start, data_in, ack_from_output, data_out, ack_to_input,
+                 pulse_before_edge.exists(t));
       edges_run++;
       if (t - e2e.progress_edge() > WATCHDOG_IDLE_EDGES || t > WATCHDOG_MAX_EDGES) begin
         fail_test(
@@ -511,8 +720,71 @@ module ucs_fabric_tb;
     end
   endtask
 
+  // Asynchronous reset pulses at their planned times; checks that every output pin takes its
+  // reset value at once, before the next rising edge
+  bit schedule_ready;
+
+  // verilator lint_off ZERODLY
+  // The pulse times come from the plan; each delay is positive by construction
+  initial begin : reset_pulser
+    rst_n_pulse = 1'b1;
+    wait (schedule_ready);
+    foreach (pulse_edge[n]) begin
+      longint edge_time;
+      int reset_edge;
+      int release_edge;
+      reset_edge = pulse_edge[n];
+      // Rising edge t is at (t+1) periods; the pulse lies between edges reset_edge-1 and reset_edge
+      edge_time  = longint'(reset_edge) * longint'(CLK_PERIOD);
+      #(edge_time + longint'(pulse_fall[n]) - $time);
+      if (data_out !== '0 || ack_to_input !== '0) pulses_cleared_live++;
+      $display("reset pulse between edges %0d and %0d, %0d time units after the first, %s",
+               reset_edge - 1, reset_edge, pulse_fall[n],
+               (pulse_long[n] == 0) ? "short" : $sformatf("held for %0d edges", pulse_long[n]));
+      rst_n_pulse = 1'b0;
+      #(RESET_CHECK_DELAY);
+      if (data_out !== '0 || ack_to_input !== '0) begin
+        fail_test($sformatf(
+                  "reset pulse before edge %0d: outputs not at their reset value %0d after the fall",
+                  reset_edge,
+                  RESET_CHECK_DELAY
+                  ));
+      end
+      // The frame start delay lines hold the frame starts of the last 5 (front) and 8 (back)
+      // edges before the pulse
+      for (int lag = 1; lag <= BACK_FS_DELAY; lag++) begin
+        if (reset_edge - lag >= 0 && sched_fs[reset_edge-lag]) begin
+          if (lag <= FRONT_FS_DELAY) pulses_fs_in_front_line++;
+          else pulses_fs_in_back_line++;
+          break;
+        end
+      end
+      if (pulse_long[n] == 0) begin
+        pulses_short++;
+        if (reset_edge < sched_fs.size() && sched_fs[reset_edge]) pulses_fs_next_edge++;
+        #(edge_time + longint'(pulse_rise[n]) - $time);
+      end else begin
+        pulses_long++;
+        release_edge = reset_edge + pulse_long[n];
+        #(longint'(release_edge) * longint'(CLK_PERIOD) + longint'(CLK_HALF) - $time);
+      end
+      rst_n_pulse = 1'b1;
+    end
+  end
+  // verilator lint_on ZERODLY
+
   initial begin
-    rst_n = 1'b0;
+    rst_n_sync = 1'b0;
+    schedule_ready = 1'b0;
+    pulses_short = 0;
+    pulses_long = 0;
+    pulses_cleared_live = 0;
+    pulses_fs_in_front_line = 0;
+    pulses_fs_in_back_line = 0;
+    pulses_fs_next_edge = 0;
+    pulses_in_decision_window = 0;
+    frame_ack_high = '1;
+    frame_ack_toggle = '0;
     frame_start = 1'b0;
     data_in = '0;
     ack_from_output = '0;
@@ -525,12 +797,14 @@ module ucs_fabric_tb;
     frames_built = 0;
     frames_dropped = 0;
     cells_planned = 0;
+    late_cells_planned = 0;
     bursty_ack = '1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "path";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("load=%d", load_percent)) load_percent = 100;
     if (!$value$plusargs("frames=%d", frame_count)) frame_count = 300;
     no_model = $test$plusargs("no_model");
+    long_pulses_only = $test$plusargs("long_pulses");
     process::self().srandom(seed);
     model = new();
     e2e   = new();
@@ -542,10 +816,13 @@ module ucs_fabric_tb;
       "random": build_random();
       "reset_start": build_reset_start();
       "reset_mid": build_reset_mid();
+      "async_reset": build_async_reset();
+      "skew": build_skew();
       default: fail_test($sformatf("unknown test %s", test_name));
     endcase
     if (test_error == "") begin
       close_schedule();
+      schedule_ready = 1'b1;
       run_schedule();
       e2e.finish();
     end
@@ -572,6 +849,36 @@ module ucs_fabric_tb;
     $display("METRIC %s e2e_ack_positive %0d", test_name, e2e.ack_positive);
     $display("METRIC %s e2e_ack_previous_frame %0d", test_name, e2e.ack_previous_frame);
     $display("METRIC %s e2e_edges_skipped %0d", test_name, e2e.edges_skipped);
+    $display("METRIC %s e2e_pc_ack_edges_checked %0d", test_name, e2e.pc_ack_edges_checked);
+    // Cover counts of the skewed-injection and reset cases (a run that must see one fails
+    // below when it did not)
+    $display("METRIC %s cover_frames_skewed %0d", test_name, e2e.frames_skewed);
+    $display("METRIC %s cover_cells_delivered_acked %0d", test_name, e2e.cells_acked);
+    $display("METRIC %s cover_cells_delivered_refused %0d", test_name, e2e.cells_refused);
+    $display("METRIC %s cover_cells_delivered_ack_toggled %0d", test_name, e2e.cells_ack_toggled);
+    $display("METRIC %s cover_cells_lost_front %0d", test_name, e2e.cells_lost_front);
+    $display("METRIC %s cover_cells_lost_back %0d", test_name, e2e.cells_lost_back);
+    $display("METRIC %s cover_links_late_at_back %0d", test_name, e2e.links_late_back);
+    $display("METRIC %s cover_inputs_late_at_front %0d", test_name, e2e.inputs_late_front);
+    $display("METRIC %s late_cells_planned %0d", test_name, late_cells_planned);
+    // Pulse cover counts only where pulses were planned, the short-pulse ones only where short
+    // pulses were planned
+    if (pulse_edge.size() != 0) begin
+      if (!long_pulses_only) begin
+        $display("METRIC %s cover_reset_pulses_short %0d", test_name, pulses_short);
+        $display("METRIC %s cover_reset_pulses_fs_next_edge %0d", test_name, pulses_fs_next_edge);
+        $display("METRIC %s e2e_restarts_after_pulse %0d", test_name, e2e.resets_async);
+      end
+      $display("METRIC %s cover_reset_pulses_long %0d", test_name, pulses_long);
+      $display("METRIC %s cover_reset_pulses_cleared_live_outputs %0d", test_name,
+               pulses_cleared_live);
+      $display("METRIC %s cover_reset_pulses_fs_in_front_line %0d", test_name,
+               pulses_fs_in_front_line);
+      $display("METRIC %s cover_reset_pulses_fs_in_back_line %0d", test_name,
+               pulses_fs_in_back_line);
+      $display("METRIC %s cover_reset_pulses_in_decision_window %0d", test_name,
+               pulses_in_decision_window);
+    end
     // The end-to-end checker's own verdict comes first, then the model's, then the test's
     if (e2e.errors != 0) test_error = e2e.error_text();
     if (test_error == "" && !no_model && mismatches != 0) begin
@@ -599,6 +906,7 @@ module ucs_fabric_tb;
         fail_test("no positive acknowledgement reached a delivered cell's input");
       end
       check_rotations();
+      check_case_covers();
     end
     if (test_error == "" && !no_model && compared_edges * 100 < edges_run * MIN_COMPARED_PERCENT) begin
       test_error = $sformatf("model compared only %0d of %0d edges", compared_edges, edges_run);
