@@ -79,7 +79,6 @@ module ucs_trc_apb #(
   `include "ucs_apb_defs.vh"
   `include "ucs_trace_defs.vh"
 
-  localparam integer APB_WORD_PAD = UCS_TRC_APB_WORD_W - (74 + REPEAT_W);
   localparam [31:0] APB_ID_VALUE = {
     UCS_APB_BLOCK_TRACE, UCS_TRC_VERSION_MAJOR, UCS_TRC_VERSION_MINOR
   };
@@ -118,7 +117,7 @@ module ucs_trc_apb #(
   wire                           apb_error;
   wire                           apb_wr_en;
   wire                           apb_done_ok;
-  wire [ UCS_TRC_APB_WORD_W-1:0] apb_ram_word;
+  reg  [ UCS_TRC_APB_WORD_W-1:0] apb_ram_word;
   wire [                   31:0] apb_ram_read;
   wire [   UCS_TRC_STATUS_W-1:0] apb_status_clr;
   wire [   UCS_TRC_STATUS_W-1:0] apb_status_set;
@@ -289,7 +288,11 @@ module ucs_trc_apb #(
   end
 
   // Memory read data: defined only in the cycle after the read (the DATA phase).
-  assign apb_ram_word = {{APB_WORD_PAD{1'b0}}, apb_mem_sel_q ? cap_ram_rdata : rpl_ram_rdata};
+  // Bits above the memory word read 0 (no zero-width replication at REPEAT_W = 22).
+  always @(*) begin
+    apb_ram_word = {UCS_TRC_APB_WORD_W{1'b0}};
+    apb_ram_word[74+REPEAT_W-1:0] = apb_mem_sel_q ? cap_ram_rdata : rpl_ram_rdata;
+  end
   assign apb_ram_read = apb_at(
       paddr, UCS_TRC_REG_MEM_DATA0
   ) ? apb_ram_word[31:0] : apb_at(
