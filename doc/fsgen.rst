@@ -381,6 +381,9 @@ link masks are reserved.
    8     ``BUSY``     RO    0     the timer is busy (section 5); writes to it are ignored
    ===== ============ ===== ===== ==============================================================
 
+A write to ``CTRL`` sets every ``RW`` field to the written value, whatever the command bits:
+``CLEAR`` or ``SINGLE`` written with ``ENABLE`` 0 also clears ``ENABLE``.
+
 .. table:: ``STATUS`` (0x008) and ``IRQ_EN`` (0x00C)
 
    ===== ================ ============================================================== ==============
