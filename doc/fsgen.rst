@@ -427,8 +427,9 @@ A write to ``CTRL`` sets every ``RW`` field to the written value, whatever the c
 10. Reset
 =========
 
-``rst_n`` low clears all state asynchronously: outputs 0, the timer idle with ``ENABLE``
-0, every register at its reset value, the delay lines empty, no frame or measurement in
+``rst_n`` is asserted asynchronously and released synchronously by the integrator, low at
+one clock edge at least. Low, it clears all state asynchronously: outputs 0, the timer
+idle with ``ENABLE`` 0, every register at its reset value, the delay lines empty, no frame or measurement in
 flight. After reset nothing is emitted until software sets ``ENABLE`` or ``SINGLE``. A
 frame in progress when ``rst_n`` falls is neither completed nor measured: its pulses
 still in the delay lines are dropped and its results are never committed.
