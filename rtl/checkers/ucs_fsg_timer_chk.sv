@@ -27,6 +27,10 @@ module ucs_fsg_timer_chk #(
 
   logic tmr_chk_fs;
   logic tmr_chk_last;
+  // Edges since reset, saturating: the pipeline comparisons look four edges back, and a
+  // reset shorter than that leaves pre-reset values in their history.
+  logic [2:0] tmr_chk_age_q;
+  logic tmr_chk_settled;
   logic [4*NUM_OUTPUTS+FSG_LEN_W+FSG_HOLD_W+FSG_CUT_W+1:0] tmr_chk_settings;
 
   assign tmr_chk_fs = tmr_busy_q && (tmr_pos_q == '0);
@@ -34,6 +38,12 @@ module ucs_fsg_timer_chk #(
   assign tmr_chk_settings = {
     tmr_len_m1_q, tmr_taps_q, tmr_hold_en_q, tmr_hold_len_q, tmr_cut_en_q, tmr_cut_pos_q
   };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tmr_chk_age_q <= '0;
+    else if (tmr_chk_age_q != 3'd7) tmr_chk_age_q <= tmr_chk_age_q + 3'd1;
+  end
+  assign tmr_chk_settled = (tmr_chk_age_q >= 3'd4);
 
   default clocking tmr_chk_cb @(posedge clk);
   endclocking
@@ -83,19 +93,19 @@ module ucs_fsg_timer_chk #(
   // Measurement strobes in pin time: position 0 three cycles late, the end four cycles
   // after the last position, the arrival window and position three cycles late.
   a_tmr_meas_fs :
-  assert property (tmr_meas_fs_q == $past(tmr_chk_fs, 3))
+  assert property (tmr_chk_settled |-> tmr_meas_fs_q == $past(tmr_chk_fs, 3))
   else $error("measurement frame start not three cycles after the timer's position 0");
 
   a_tmr_meas_end :
-  assert property (tmr_meas_end_q == $past(tmr_chk_last, 4))
+  assert property (tmr_chk_settled |-> tmr_meas_end_q == $past(tmr_chk_last, 4))
   else $error("measurement frame end not four cycles after the timer's last position");
 
   a_tmr_meas_win :
-  assert property (tmr_meas_win_q == $past(tmr_busy_q && tmr_pos_q != '0, 3))
+  assert property (tmr_chk_settled |-> tmr_meas_win_q == $past(tmr_busy_q && tmr_pos_q != '0, 3))
   else $error("arrival window differs from the timer's positions 1 .. L-1, three cycles late");
 
   a_tmr_meas_pos :
-  assert property (tmr_meas_win_q |-> tmr_meas_pos_q == $past(tmr_pos_q, 3))
+  assert property (tmr_chk_settled && tmr_meas_win_q |-> tmr_meas_pos_q == $past(tmr_pos_q, 3))
   else
     $error(
         "measurement position %0d differs from the timer's position three cycles ago",
