@@ -19,9 +19,13 @@ SIM_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-a
              "-Wno-lint", "-Wno-style", "-O2"]
 WALL_LIMIT_S = 900  # a run past this is recorded as a failure (wall-clock time-out), never a pass
 FAIL_MARKS = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
-COV_FLAGS = ["--coverage-line", "--coverage-user"]
-# Coverage builds use this loop instead of the generated one (--binary) only to count every
-# instance apart; the generated loop merges the generate copies of a cover statement.
+# Toggle points: Verilator 5 keeps a 0->1 and a 1->0 count for every bit of every signal.
+COV_FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+# Coverage builds use this loop instead of the generated one (--binary) to count every
+# instance apart (the generated loop merges the generate copies of a cover statement), and to
+# write the counts after the first evaluation at time zero to <data file>.t0: the toggles of
+# initial values settling (random power-up contents, a reset from time zero), which the
+# coverage check subtracts.
 COV_MAIN = """#include "verilated.h"
 #include "verilated_cov.h"
 #include "V{top}.h"
@@ -30,8 +34,13 @@ int main(int argc, char** argv) {{
   contextp->commandArgs(argc, argv);
   contextp->coveragep()->forcePerInstance(true);
   const std::unique_ptr<V{top}> topp{{new V{top}{{contextp.get(), ""}}}};
+  bool settled = false;
   while (!contextp->gotFinish()) {{
     topp->eval();
+    if (!settled) {{
+      contextp->coveragep()->write(contextp->coverageFilename() + ".t0");
+      settled = true;
+    }}
     if (!topp->eventsPending()) break;
     contextp->time(topp->nextTimeSlot());
   }}
