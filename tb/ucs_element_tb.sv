@@ -210,7 +210,10 @@ module ucs_element_tb #(
       bit [3:0] exp_ack;
       bit [7:0] known;
       @(negedge clk);
-      // A pulse falling in the second half of the cycle has not fallen yet: keep the pin high
+      // A pulse falling in the second half of the cycle has not fallen yet: keep the pin high.
+      // Every release of rst_n is this falling-edge drive, half a period from either rising
+      // edge: synchronous to clk, with half a period of recovery and removal time, which is
+      // what the integrator's reset synchronizer provides (the element has none inside).
       rst_n = stim.plan[t].rst_n || (t > 0 && stim.plan[t-1].arst_fall > UCS_TB_HALF_PERIOD);
       frame_start = stim.frame_start_pin(t);
       data_in = stim.plan[t].data_in;
