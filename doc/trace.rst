@@ -80,9 +80,8 @@ depths. The comparator's alignment delay is at most ``CMP_DELAY_MAX = 15`` cycle
 2. Pins
 =======
 
-Every output comes straight from a flop except ``irq`` (an AND-OR of two registers) and
-``pready``, ``pslverr`` and ``prdata``, which are registers too. Every tap input goes
-straight into the tap register.
+Every output, the APB responses included, comes straight from a flop, except ``irq`` (an
+AND-OR of two registers). Every tap input goes straight into the tap register.
 
 .. table:: ``ucs_trace`` pins
 
