@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Applies each one-line fault of tests/cases/mutants.tsv (deliberate test bugs) to a copy of the
-tree and runs the row's test on the copy, or re-runs eqy for a fault marked equivalent.
+tree and runs the row's test on the copy twice, built with the bound checkers and without them,
+or re-runs eqy once for a fault marked equivalent.
 """
 import argparse, concurrent.futures as cf, os, pathlib, re, shutil, subprocess, sys
 
@@ -16,6 +17,9 @@ EQY_LIMIT_S = 900
 # Only the bench's own checks count as a kill: its failure line (model scoreboard, cycle
 # watchdog, test checks) or a bound checker or bench assertion. A crash or time-out does not.
 ASSERT_MARK = re.compile(r"Assertion failed")
+# The two status columns: the bench built with the bound checkers, and without their file list
+# (model scoreboard, end-to-end checker and the bench's own checks alone).
+MODES = ("checkers", "no_checkers")
 
 
 def read_table():
@@ -24,9 +28,10 @@ def read_table():
         fields = line.split("\t")
         if fields[0] == "id":
             continue
-        if len(fields) != 9 or not STATUS.match(fields[8]) or fields[3] not in ("control", "data"):
+        if (len(fields) != 10 or not all(STATUS.match(f) for f in fields[8:])
+                or fields[3] not in ("control", "data") or (fields[8] == "equivalent") != (fields[9] == "equivalent")):
             sys.exit(f"unparsed table line: {line}")
-        keys = ("id", "file", "line", "cls", "old", "new", "cfg", "test", "status")
+        keys = ("id", "file", "line", "cls", "old", "new", "cfg", "test", *MODES)
         rows.append(dict(zip(keys, fields)))
     return rows
 
@@ -63,9 +68,10 @@ def mutate(row, out):
     return src, ""
 
 
-def build_copy(src, cfg_name, cfg, out):
+def build_copy(src, cfg_name, cfg, out, mode):
     (out / cfg_name).mkdir(parents=True, exist_ok=True)
-    ok = rt.verilate(src, cfg, out / "obj", out / cfg_name / "sim", out / "build.log")
+    ok = rt.verilate(src, cfg, out / "obj", out / cfg_name / "sim", out / "build.log",
+                     no_checkers=mode == "no_checkers")
     shutil.rmtree(out / "obj", ignore_errors=True)  # the simulator binary lives outside it
     return ok
 
@@ -111,52 +117,74 @@ def eqy_proof(row, src, cfg, out):
     return "error", f"eqy did not decide: {out / 'eqy.log'}"
 
 
-def judge(row, build_dir, configs, baseline):
-    out = build_dir / row["id"]
-    src, why = mutate(row, out)
+def first_failure(log, test):
+    """The first kill line of the log, the bench's failure line or an assertion, in log order:
+    it names the check that saw the fault first."""
+    failed = re.compile(rf"^TEST FAILED {re.escape(test)}\b")
+    for line in log.splitlines():
+        if failed.match(line) or ASSERT_MARK.search(line):
+            return re.sub(r"^\[\S*\]\s*", "", line.strip())[:160]
+    return None
+
+
+def prepare(row, build_dir, configs):
+    """The mutated copy shared by both columns, or the reason it cannot be made."""
+    src, why = mutate(row, build_dir / row["id"])
+    if src is not None and row["cfg"] not in configs:
+        src, why = None, f"unknown configuration {row['cfg']}"
+    return src, why
+
+
+def prove(row, src, why, build_dir, configs):
+    """An equivalent row's eqy proof compares RTL only (the checkers are simulation-only), so
+    one proof per run stands for both columns."""
     if src is None:
         return "error", why
-    cfg = configs.get(row["cfg"])
-    if cfg is None:
-        return "error", f"unknown configuration {row['cfg']}"
-    if row["status"] == "equivalent":
-        if not row["test"].startswith("eqy "):
-            return "error", "an equivalent row names its eqy top as 'eqy <top>'"
-        return eqy_proof(row, src, cfg, out)
-    if not baseline.get(row["cfg"] + " " + row["test"], False):
+    if not row["test"].startswith("eqy "):
+        return "error", "an equivalent row names its eqy top as 'eqy <top>'"
+    return eqy_proof(row, src, configs[row["cfg"]], build_dir / row["id"])
+
+
+def judge(row, mode, src, why, build_dir, configs, baseline):
+    if src is None:
+        return "error", why
+    out = build_dir / row["id"] / mode
+    cfg = configs[row["cfg"]]
+    if not baseline.get((mode, row["cfg"] + " " + row["test"]), False):
         return "error", "the row's test does not pass on the real RTL"
-    if not build_copy(src, row["cfg"], cfg, out):
+    if not build_copy(src, row["cfg"], cfg, out, mode):
         return "error", f"build failed (not a kill): {out / 'build.log'}"
     _, log = rt.run(*entry(row, out))
     (out / "run.log").write_text(log)
     test = row["test"].split()[0]
     if "wall-clock time-out" in log:
         return "error", "wall-clock time-out (not a kill)"
-    failed = re.search(rf"^TEST FAILED {re.escape(test)}\b.*$", log, re.M)
-    asserted = next((l for l in log.splitlines() if ASSERT_MARK.search(l)), None)
-    if failed or asserted:
-        return "killed", (failed.group(0) if failed else asserted).strip()[:120]
+    killer = first_failure(log, test)
+    if killer:
+        return "killed", killer
     if re.search(rf"^TEST PASSED {re.escape(test)}\s*$", log, re.M):
-        return ("waived", row["status"]) if row["status"].startswith("waived") else ("survived", "test passed")
+        return ("waived", row[mode]) if row[mode].startswith("waived") else ("survived", "test passed")
     return "error", f"no verdict from the bench (crash?): {out / 'run.log'}"
 
 
 def run_baseline(rows, build_dir, configs, runs, pool):
-    """Each named test must pass on the unmodified tree, or its kills mean nothing."""
-    wanted = sorted({r["cfg"] + " " + r["test"] for r in rows if r["status"] != "equivalent"})
-    ok = {}
-    base = build_dir / "baseline"
-    cfgs = sorted({w.split()[0] for w in wanted})
-    built = dict(zip(cfgs, pool.map(lambda c: rt.build(c, configs[c], base)[0] if c in configs else False, cfgs)))
-    todo = [w for w in wanted if built[w.split()[0]] and w in runs]
+    """Each named test must pass on the unmodified tree in both builds, or its kills mean nothing."""
+    wanted = sorted({r["cfg"] + " " + r["test"] for r in rows if r["checkers"] != "equivalent"})
     for w in wanted:
         if w not in runs:
             print(f"not a run of the test lists: {w}")
-    results = pool.map(lambda w: rt.run(*entry({"cfg": w.split()[0], "test": " ".join(w.split()[1:])}, base)), todo)
-    for w, (passed, _) in zip(todo, results):
-        ok[w] = passed
+    cfgs = [(m, c) for m in MODES for c in sorted({w.split()[0] for w in wanted})]
+    build = lambda mc: mc[1] in configs and rt.build(mc[1], configs[mc[1]], build_dir / "baseline" / mc[0],
+                                                       no_checkers=mc[0] == "no_checkers")[0]
+    built = dict(zip(cfgs, pool.map(build, cfgs)))
+    todo = [(m, w) for m in MODES for w in wanted if built[(m, w.split()[0])] and w in runs]
+    results = pool.map(lambda mw: rt.run(*entry({"cfg": mw[1].split()[0], "test": " ".join(mw[1].split()[1:])},
+                                                build_dir / "baseline" / mw[0])), todo)
+    ok = {}
+    for (m, w), (passed, _) in zip(todo, results):
+        ok[(m, w)] = passed
         if not passed:
-            print(f"baseline run fails on the real RTL: {w}")
+            print(f"baseline run fails on the real RTL ({m}): {w}")
     return ok
 
 
@@ -173,25 +201,32 @@ def main():
     if not rows:
         sys.exit("no mutant rows")
     configs = rt.read_configs()
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    copies = {r["id"]: prepare(r, build_dir, configs) for r in rows}
+    jobs = max(1, (os.cpu_count() or 2) // 2)  # each Verilator build runs two compile jobs
     with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
         # Longest first: the eqy proofs start at once, the fabric builds before the element ones.
-        proofs = {r["id"]: pool.submit(judge, r, build_dir, configs, {})
-                  for r in rows if r["status"] == "equivalent"}
+        proofs = {r["id"]: pool.submit(prove, r, *copies[r["id"]], build_dir, configs)
+                  for r in rows if r["checkers"] == "equivalent"}
         baseline = run_baseline(rows, build_dir, configs, listed_runs(), pool)
-        sims = sorted((r for r in rows if r["id"] not in proofs),
-                      key=lambda r: configs.get(r["cfg"], {}).get("bench") != "fabric")
-        done = dict(zip((r["id"] for r in sims), pool.map(lambda r: judge(r, build_dir, configs, baseline), sims)))
-        done.update({k: f.result() for k, f in proofs.items()})
-    verdicts = [done[r["id"]] for r in rows]
-    counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "error"), 0)
-    for row, (verdict, detail) in zip(rows, verdicts):
-        counts[verdict] += 1
-        print(f"{row['id']:4} {verdict:10} {row['cls']:7} {row['file']}:{row['line']:<4} "
-              f"{row['cfg']:8} {row['test']:22} {detail}")
-    print(f"{len(rows)} mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
-          f"{counts['waived']} waived, {counts['survived']} survived, {counts['error']} errors")
-    ok = counts["survived"] == 0 and counts["error"] == 0 and counts["waived"] <= MAX_WAIVED
+        sims = sorted(((r, m) for r in rows if r["id"] not in proofs for m in MODES),
+                      key=lambda rm: configs.get(rm[0]["cfg"], {}).get("bench") != "fabric")
+        done = dict(zip(((r["id"], m) for r, m in sims), pool.map(
+            lambda rm: judge(rm[0], rm[1], *copies[rm[0]["id"]], build_dir, configs, baseline), sims)))
+        for key, proof in proofs.items():
+            done.update({(key, m): proof.result() for m in MODES})
+    ok = True
+    for mode in MODES:
+        counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "error"), 0)
+        print(f"-- {mode}: " + ("with the bound checkers" if mode == "checkers" else
+                                "bound checkers compiled out (model scoreboard, end-to-end checker, bench checks)"))
+        for row in rows:
+            verdict, detail = done[(row["id"], mode)]
+            counts[verdict] += 1
+            print(f"{row['id']:4} {verdict:10} {row['cls']:7} {row['file']}:{row['line']:<4} "
+                  f"{row['cfg']:8} {row['test']:22} {detail}")
+        print(f"{mode}: {len(rows)} mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
+              f"{counts['waived']} waived, {counts['survived']} survived, {counts['error']} errors")
+        ok &= counts["survived"] == 0 and counts["error"] == 0 and counts["waived"] <= MAX_WAIVED
     sys.exit(0 if ok else 1)
 
 
