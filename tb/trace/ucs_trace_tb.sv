@@ -1,0 +1,282 @@
+// Self-checking testbench of ucs_trace: every output pin and every APB response against the
+// reference model on every edge, while the test sequences of the bench package capture, replay,
+// compare, misuse and reset the block; each test must reach its cover counts.
+module ucs_trace_tb #(
+    parameter int CAP_DEPTH = 1024,
+    parameter int RPL_DEPTH = 1024,
+    parameter int REPEAT_W  = 22
+);
+  import ucs_trace_model_pkg::*;
+  import ucs_trace_tb_pkg::*;
+
+  localparam int MaxPrinted = 12;
+  // Edges a run may take: a margin over the longest test, which replays and captures a few
+  // saturated entries of 2^REPEAT_W vectors each
+  localparam longint CycleBudget = 3_000_000 + 6 * (longint'(1) << REPEAT_W);
+
+  logic        clk;
+  logic        rst_n = 1'b0;
+  logic        tap_frame_start = 1'b0;
+  logic [31:0] tap_data_in = '0;
+  logic        tap_route_swap = 1'b0;
+  logic [ 3:0] tap_ack_from_output = '0;
+  logic [31:0] tap_data_out = '0;
+  logic [ 3:0] tap_ack_to_input = '0;
+  wire         drv_frame_start;
+  wire  [31:0] drv_data_in;
+  wire         drv_route_swap;
+  wire  [ 3:0] drv_ack_from_output;
+  wire         drv_valid;
+  wire         irq;
+
+  ucs_apb_if apb (.pclk(clk));
+
+  ucs_trace #(
+      .CAP_DEPTH(CAP_DEPTH),
+      .RPL_DEPTH(RPL_DEPTH),
+      .REPEAT_W (REPEAT_W)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .psel               (apb.psel),
+      .penable            (apb.penable),
+      .pwrite             (apb.pwrite),
+      .paddr              (apb.paddr),
+      .pwdata             (apb.pwdata),
+      .prdata             (apb.prdata),
+      .pready             (apb.pready),
+      .pslverr            (apb.pslverr),
+      .irq                (irq),
+      .tap_frame_start    (tap_frame_start),
+      .tap_data_in        (tap_data_in),
+      .tap_route_swap     (tap_route_swap),
+      .tap_ack_from_output(tap_ack_from_output),
+      .tap_data_out       (tap_data_out),
+      .tap_ack_to_input   (tap_ack_to_input),
+      .drv_frame_start    (drv_frame_start),
+      .drv_data_in        (drv_data_in),
+      .drv_route_swap     (drv_route_swap),
+      .drv_ack_from_output(drv_ack_from_output),
+      .drv_valid          (drv_valid)
+  );
+
+  initial begin
+    clk = 1'b1;
+    forever #5 clk = ~clk;
+  end
+
+  string test_name = "unknown";
+  int unsigned seed = 1;
+  bit done = 1'b0;
+  ucs_trace_model model;
+  ucs_trace_tap tap;
+  ucs_trace_apb bus;
+  ucs_trace_tests tests;
+
+  function automatic void finish_test(bit passed, string reason);
+    if (done) return;
+    done = 1'b1;
+    if (passed) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %s", test_name, reason);
+      $fatal(1);
+    end
+  endfunction
+
+  function automatic void metric(string name, longint value);
+    $display("METRIC %s %s %0d", test_name, name, value);
+  endfunction
+
+  function automatic bit [73:0] tap_vector();
+    return {
+      tap_ack_to_input,
+      tap_ack_from_output,
+      tap_route_swap,
+      tap_frame_start,
+      tap_data_out,
+      tap_data_in
+    };
+  endfunction
+
+  function automatic bit [37:0] drv_pins();
+    return {drv_ack_from_output, drv_route_swap, drv_frame_start, drv_data_in};
+  endfunction
+
+  // ------------------------------------------------------------ scoreboard
+  bit sb_on = 1'b0;
+  int sb_mismatches = 0;
+  int sb_printed = 0;
+  longint sb_edges = 0;
+  longint sb_prdata_checked = 0;
+  // Replay measured at the pins: vectors driven and the clocks they span, per replay run
+  longint drv_vectors = 0;
+  longint drv_span = 0;
+  longint drv_gaps = 0;
+  int drv_first = -1;
+  int drv_last = -1;
+  int drv_count = 0;
+
+  function automatic void sb_report(string what, bit [63:0] dut_value, bit [63:0] expected);
+    sb_mismatches++;
+    if (sb_printed < MaxPrinted)
+      $display(
+          "MISMATCH %s edge %0d %s: design %0h model %0h",
+          test_name,
+          model.now + 1,
+          what,
+          dut_value,
+          expected
+      );
+    sb_printed++;
+  endfunction
+
+  function automatic void drv_measure(bit valid, bit rpl_run);
+    if (valid) begin
+      if (drv_first < 0) drv_first = model.now + 1;
+      else if (drv_last != model.now) drv_gaps++;
+      drv_last = model.now + 1;
+      drv_count++;
+    end else if (drv_first >= 0 && !rpl_run) begin
+      int span = drv_last - drv_first + 1;
+      drv_vectors += longint'(drv_count);
+      drv_span += longint'(span);
+      drv_first = -1;
+      drv_count = 0;
+    end
+  endfunction
+
+  function automatic void check_edge();
+    ucs_trc_pins_t pins;
+    ucs_trc_outs_t expected;
+    bit access;
+    pins.rst_n = rst_n;
+    pins.psel = apb.psel;
+    pins.penable = apb.penable;
+    pins.pwrite = apb.pwrite;
+    pins.paddr = apb.paddr;
+    pins.pwdata = apb.pwdata;
+    pins.tap = tap_vector();
+    expected = model.outputs(rst_n);
+    access = apb.psel && apb.penable;
+    sb_edges++;
+    if ({drv_pins(), drv_valid} !== {expected.drv, expected.drv_valid})
+      sb_report("drive pins {drv, valid}", 64'({drv_pins(), drv_valid}), 64'({
+                expected.drv, expected.drv_valid}));
+    if (irq !== expected.irq) sb_report("irq", 64'(irq), 64'(expected.irq));
+    // PREADY is 0 outside an access phase (pin table), so it is checked on every edge
+    if (apb.pready !== expected.pready) sb_report("pready", 64'(apb.pready), 64'(expected.pready));
+    else if (access && expected.pready && apb.pslverr !== expected.pslverr)
+      sb_report($sformatf("pslverr at 0x%03h", apb.paddr), 64'(apb.pslverr), 64'(expected.pslverr));
+    if (expected.prdata_known) begin
+      if (access && expected.pready) sb_prdata_checked++;
+      if (apb.prdata !== expected.prdata)
+        sb_report($sformatf("prdata (paddr 0x%03h)", apb.paddr), 64'(apb.prdata),
+                  64'(expected.prdata));
+    end
+    drv_measure(drv_valid === 1'b1, model.rpl_run(model.now));
+    model.step(pins);
+  endfunction
+
+  // Per falling edge: the APB master has driven its pins; then the reset and the tap pins for
+  // the coming edge are driven, and the outputs (registers since the rising edge) are checked
+  initial
+    forever begin
+      @(negedge clk);
+      #1;
+      if (tests != null) begin
+        rst_n = tests.rst_level;
+        {tap_ack_to_input, tap_ack_from_output, tap_route_swap, tap_frame_start, tap_data_out,
+         tap_data_in} = tap.next(drv_pins());
+      end
+      // an asserted reset acts on the registers before the outputs are read
+      #1;
+      if (sb_on) check_edge();
+    end
+
+  // Cycle watchdog: a hang fails the run
+  initial begin
+    longint edges;
+    edges = 0;
+    forever begin
+      @(posedge clk);
+      edges++;
+      if (edges > CycleBudget)
+        finish_test(1'b0, $sformatf("cycle watchdog: %0d edges without finishing", edges));
+    end
+  end
+
+  function automatic void report_metrics();
+    metric("edges", sb_edges);
+    metric("mismatches", longint'(sb_mismatches));
+    metric("prdata_checked", sb_prdata_checked);
+    metric("apb_transfers", longint'(apb.transfers));
+    metric("drv_vectors", drv_vectors);
+    metric("drv_clocks", drv_span);
+    metric("drv_gaps", drv_gaps);
+    metric("compared_vectors", longint'(model.cov_compared));
+    metric("compare_mismatches", longint'(model.cov_mismatch));
+    metric("cover_triggers_immediate", longint'(model.cov_trig_kind[UCS_TRC_KIND_IMMEDIATE]));
+    metric("cover_triggers_frame", longint'(model.cov_trig_kind[UCS_TRC_KIND_FRAME]));
+    metric("cover_triggers_pattern", longint'(model.cov_trig_kind[UCS_TRC_KIND_PATTERN]));
+    metric("cover_triggers_software", longint'(model.cov_trig_soft));
+    metric("cover_pre_zero", longint'(model.cov_pre_zero));
+    metric("cover_pre_one", longint'(model.cov_pre_one));
+    metric("cover_pre_mid", longint'(model.cov_pre_mid));
+    metric("cover_pre_full", longint'(model.cov_pre_full));
+    metric("cover_end_post", longint'(model.cov_end_post));
+    metric("cover_end_full", longint'(model.cov_end_full));
+    metric("cover_end_stop",
+           longint'(model.cov_end_stop_armed) + longint'(model.cov_end_stop_post));
+    metric("cover_saturated", longint'(model.cov_saturated));
+    metric("cover_capture_run_of_ones", longint'(model.cov_cap_run_of_ones));
+    metric("cover_replay_run_of_ones", longint'(model.cov_rpl_run_of_ones));
+    metric("cover_replay_loops", longint'(model.cov_rpl_loops));
+    metric("cover_replay_cont_stop", longint'(model.cov_rpl_cont_stop));
+    metric("cover_record_loads", longint'(model.cov_record_load));
+    metric("cover_mem_waits", longint'(model.cov_mem_wait_cap) + longint'(model.cov_mem_wait_rpl));
+    metric("cover_errors",
+           longint'(model.cov_err_busy_cap) + longint'(model.cov_err_busy_rpl) +
+           longint'(model.cov_err_len) + longint'(model.cov_err_zero_cap) +
+           longint'(model.cov_err_zero_rpl));
+    metric("cover_pslverr", longint'(model.cov_pslverr));
+    metric("last_apb_wait_cycles", longint'(apb.last_wait_cycles));
+  endfunction
+
+  initial begin
+    string missed;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "unknown";
+      finish_test(1'b0, "no +test=<name> given");
+    end
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    model = new(CAP_DEPTH, RPL_DEPTH, REPEAT_W);
+    tap = new();
+    bus = new(apb);
+    apb.wait_limit = 2 * UCS_TRC_TB_POLL_LIMIT;
+    // reset from time 0; the scoreboard starts once the first edge has reset the registers
+    @(posedge clk);
+    @(negedge clk);
+    tests = new(bus, model, tap, CAP_DEPTH, RPL_DEPTH, REPEAT_W, test_name, seed);
+    sb_on = 1'b1;
+    tests.idle(3);
+    tests.rst_level = 1'b1;
+    tests.idle(3);
+    tests.run();
+    tests.idle(40);
+    report_metrics();
+    foreach (model.errors[k]) $display("MODEL %s: %s", test_name, model.errors[k]);
+    if (sb_mismatches != 0)
+      finish_test(1'b0, $sformatf("%0d pin or read mismatches against the model", sb_mismatches));
+    if (model.errors.size() != 0)
+      finish_test(1'b0, {"the model could not predict: ", model.errors[0]});
+    if (drv_gaps != 0) finish_test(1'b0, $sformatf("%0d gaps inside replayed streams", drv_gaps));
+    if (drv_vectors != drv_span)
+      finish_test(1'b0, $sformatf("%0d vectors driven over %0d clocks", drv_vectors, drv_span));
+    missed = tests.target_missed();
+    finish_test(missed == "", missed);
+  end
+
+endmodule
