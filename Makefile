@@ -172,16 +172,17 @@ mutants:
 	$(call record,mutants,$(PYTHON) tb/run_mutants.py --build $(BUILD)/mutants)
 
 # ---------------------------------------------------------------- formal
-# Every SymbiYosys task of the one property file (prove tasks with abc pdr, cover tasks for
-# reachability) and the eqy check of the swap tie-off; a fail, unknown or time-out fails.
-# Every formal/<name>.sby and formal/<name>.eqy is one check, formal.sby.<name> or formal.eqy.<name>.
+# Every formal/<name>.sby (all its tasks: prove tasks with an unbounded engine, cover tasks for
+# reachability) and every formal/<name>.eqy equivalence check is one check, formal.sby.<name> or
+# formal.eqy.<name>; a fail, unknown or time-out fails. sby runs its tasks and eqy its
+# partitions on every core.
 FORMAL_CHECKS := $(patsubst formal/%.sby,formal.sby.%,$(wildcard formal/*.sby)) \
   $(patsubst formal/%.eqy,formal.eqy.%,$(wildcard formal/*.eqy))
 formal: $(FORMAL_CHECKS)
 formal.sby.%:
 	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp sby -f -j $$(nproc) --prefix $(BUILD)/formal/$* formal/$*.sby)
 formal.eqy.%:
-	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp eqy -f -d $(BUILD)/formal/$* formal/$*.eqy)
+	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp eqy -f -j $$(nproc) -d $(BUILD)/formal/$* formal/$*.eqy)
 
 # ---------------------------------------------------------------- pnr (release, outside CI)
 # The stock OpenROAD flow on ASAP7 for each block, then flow/check_reports.py (routed nets,
