@@ -104,7 +104,7 @@ module ucs_trace #(
   wire                     apb_rpl_mem_en;
   wire                     apb_mem_we_q;
   wire [       MEM_AW-1:0] apb_mem_addr_q;
-  wire [             95:0] apb_mem_wdata;
+  wire [       WORD_W-1:0] apb_mem_wdata;
   wire                     cap_ram_en;
   wire                     cap_ram_we;
   wire [       CAP_AW-1:0] cap_ram_addr;
@@ -316,7 +316,7 @@ module ucs_trace #(
   assign cap_ram_en = cap_wr_vld_q | apb_cap_mem_en;
   assign cap_ram_we = cap_wr_vld_q | (apb_cap_mem_en & apb_mem_we_q);
   assign cap_ram_addr = cap_wr_vld_q ? cap_wr_addr_q : apb_mem_addr_q[CAP_AW-1:0];
-  assign cap_ram_wdata = cap_wr_vld_q ? cap_wr_data_q : apb_mem_wdata[WORD_W-1:0];
+  assign cap_ram_wdata = cap_wr_vld_q ? cap_wr_data_q : apb_mem_wdata;
   assign rpl_ram_en = rpl_rd_en | apb_rpl_mem_en;
   assign rpl_ram_we = apb_rpl_mem_en & apb_mem_we_q;
   assign rpl_ram_addr = rpl_rd_en ? rpl_rd_addr : apb_mem_addr_q[RPL_AW-1:0];
@@ -343,7 +343,7 @@ module ucs_trace #(
       .ram_en   (rpl_ram_en),
       .ram_we   (rpl_ram_we),
       .ram_addr (rpl_ram_addr),
-      .ram_wdata(apb_mem_wdata[WORD_W-1:0]),
+      .ram_wdata(apb_mem_wdata),
       .ram_rdata(rpl_ram_rdata)
   );
 

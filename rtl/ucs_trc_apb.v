@@ -72,7 +72,7 @@ module ucs_trc_apb #(
     output wire                   apb_rpl_mem_en,
     output reg                    apb_mem_we_q,
     output reg  [     MEM_AW-1:0] apb_mem_addr_q,
-    output wire [           95:0] apb_mem_wdata,
+    output wire [74+REPEAT_W-1:0] apb_mem_wdata,
     input  wire [74+REPEAT_W-1:0] cap_ram_rdata,
     input  wire [74+REPEAT_W-1:0] rpl_ram_rdata
 );
@@ -118,6 +118,11 @@ module ucs_trc_apb #(
   wire                           apb_wr_en;
   wire                           apb_done_ok;
   reg  [ UCS_TRC_APB_WORD_W-1:0] apb_ram_word;
+  // With REPEAT_W below 22 the memory word is narrower than the three APB words; the bits
+  // above it are not stored.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ UCS_TRC_APB_WORD_W-1:0] apb_mem_entry;
+  // verilator lint_on UNUSEDSIGNAL
   wire [                   31:0] apb_ram_read;
   wire [   UCS_TRC_STATUS_W-1:0] apb_status_clr;
   wire [   UCS_TRC_STATUS_W-1:0] apb_status_set;
@@ -300,7 +305,8 @@ module ucs_trc_apb #(
   ) ? apb_ram_word[63:32] : apb_ram_word[95:64];
   assign apb_cap_mem_en = (apb_phase_q == UCS_TRC_MEM_ISSUE) & apb_mem_sel_q;
   assign apb_rpl_mem_en = (apb_phase_q == UCS_TRC_MEM_ISSUE) & ~apb_mem_sel_q;
-  assign apb_mem_wdata = {apb_stage2_q, apb_stage1_q, apb_stage0_q};
+  assign apb_mem_entry = {apb_stage2_q, apb_stage1_q, apb_stage0_q};
+  assign apb_mem_wdata = apb_mem_entry[74+REPEAT_W-1:0];
 
   // Transfer sequencing: register transfers complete in access cycle 2; memory transfers
   // issue the RAM access in the cycle after the memory is free and complete two cycles later.
