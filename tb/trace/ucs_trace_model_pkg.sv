@@ -279,6 +279,7 @@ package ucs_trace_model_pkg;
     int cov_pre_partial;
     int cov_end_post;
     int cov_end_post_one;
+    int cov_end_post_exact_fill;  // post-trigger end on the entry that fills the memory: not full
     int cov_end_full;
     int cov_end_stop_armed;
     int cov_end_stop_post;
@@ -303,6 +304,7 @@ package ucs_trace_model_pkg;
     int cov_masked_diff;
     int cov_record_load;
     int cov_record_reload;
+    int cov_record_at_clear;  // a mismatch at the edge of the write that clears CMP_MISMATCH
     int cov_skip;
     int cov_delay[16];
     int cov_clear_collision;
@@ -354,6 +356,7 @@ package ucs_trace_model_pkg;
       cov_pre_partial = 0;
       cov_end_post = 0;
       cov_end_post_one = 0;
+      cov_end_post_exact_fill = 0;
       cov_end_full = 0;
       cov_end_stop_armed = 0;
       cov_end_stop_post = 0;
@@ -378,6 +381,7 @@ package ucs_trace_model_pkg;
       cov_masked_diff = 0;
       cov_record_load = 0;
       cov_record_reload = 0;
+      cov_record_at_clear = 0;
       cov_skip = 0;
       cov_clear_collision = 0;
       cov_mem_wait_cap = 0;
@@ -733,6 +737,7 @@ package ucs_trace_model_pkg;
       if (cap_post != 0 && post_count == longint'(cap_post)) begin
         cov_end_post++;
         end_capture(t, 1'b0);
+        if (kept == cap_depth) cov_end_post_exact_fill++;
       end
     endfunction
 
@@ -1001,6 +1006,7 @@ package ucs_trace_model_pkg;
           if (!clr_mismatches && cmp_mismatches < UCS_TRC_U32_MAX) cmp_mismatches++;
           if (!status[UCS_TRC_ST_MISMATCH] || clear_bits[UCS_TRC_ST_MISMATCH]) begin
             if (loads_this_run > 0) cov_record_reload++;
+            if (status[UCS_TRC_ST_MISMATCH]) cov_record_at_clear++;
             loads_this_run++;
             first_idx = 32'(res.k);
             first_exp = res.expected;

@@ -673,7 +673,7 @@ module ucs_trace_sys_tb #(
                   ));
     if (cmp_mismatches != 0)
       finish_test(1'b0, $sformatf(
-                  "replay compare found %0d mismatches in %0d vectors, first at vector %0d: expected %h, actual %h",
+                  "mismatches reported by the replay compare: %0d in %0d vectors, first at vector %0d: expected %h, actual %h",
                   cmp_mismatches,
                   cmp_vectors,
                   first_idx,

@@ -227,8 +227,10 @@ module ucs_trace_tb #(
     metric("cover_pre_full", longint'(model.cov_pre_full));
     metric("cover_end_post", longint'(model.cov_end_post));
     metric("cover_end_full", longint'(model.cov_end_full));
-    metric("cover_end_stop",
-           longint'(model.cov_end_stop_armed) + longint'(model.cov_end_stop_post));
+    metric("cover_end_stop_armed", longint'(model.cov_end_stop_armed));
+    metric("cover_end_stop_post", longint'(model.cov_end_stop_post));
+    metric("cover_end_post_exact_fill", longint'(model.cov_end_post_exact_fill));
+    metric("cover_record_at_clear", longint'(model.cov_record_at_clear));
     metric("cover_saturated", longint'(model.cov_saturated));
     metric("cover_capture_run_of_ones", longint'(model.cov_cap_run_of_ones));
     metric("cover_replay_run_of_ones", longint'(model.cov_rpl_run_of_ones));

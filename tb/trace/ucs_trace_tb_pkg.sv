@@ -552,6 +552,19 @@ package ucs_trace_tb_pkg;
         bit [95:0] words[$];
         read_capture(words);
       end
+      // a stop and a trigger in one write: the stop wins, the capture ends untriggered
+      for (int k = 0; k < 30; k++) tap.push_run(ucs_trace_small_vec(), rand_len());
+      clear_all_status();
+      cap_config(UCS_TRC_KIND_SOFTWARE, 1'b0, 5, 0);
+      command(1 << UCS_TRC_CMD_CAP_START);
+      idle(15);
+      command((1 << UCS_TRC_CMD_CAP_TRIG) | (1 << UCS_TRC_CMD_CAP_STOP));
+      wait_status(UCS_TRC_ST_CAP_DONE, "CAP_DONE");
+      begin
+        bit [95:0] words[$];
+        read_capture(words);
+      end
+      rd(UCS_TRC_CAP_TRIG_IDX, value);
       // commands with nothing running are ignored
       command(
           (1 << UCS_TRC_CMD_CAP_TRIG) | (1 << UCS_TRC_CMD_CAP_STOP) | (1 << UCS_TRC_CMD_RPL_STOP));
@@ -598,9 +611,20 @@ package ucs_trace_tb_pkg;
         clear_all_status();
         cap_config((post_phase == 1) ? UCS_TRC_KIND_IMMEDIATE : UCS_TRC_KIND_SOFTWARE, 1'b0, 6, 0);
         command(1 << UCS_TRC_CMD_CAP_START);
-        for (int k = 0; k < 40; k++) tap.push_run(ucs_trace_small_vec(), rand_len());
+        // a few entries, then one vector held: the memory does not fill before the stop
+        for (int k = 0; k < 4; k++) tap.push_run(ucs_trace_rand_vec(), 1 + $urandom_range(2));
+        tap.push_run(ucs_trace_rand_vec(), 40);
         idle(25);
         command(1 << UCS_TRC_CMD_CAP_STOP);
+        capture_run(words);
+        wait_tap_drained();
+      end
+      // the post-trigger end on the entry that fills the memory is no overflow; one vector more is
+      for (int extra = 0; extra < 2; extra++) begin
+        clear_all_status();
+        cap_config(UCS_TRC_KIND_IMMEDIATE, 1'b0, 0, cap_depth + extra);
+        for (int k = 0; k < cap_depth + 8; k++) tap.push_run(ucs_trace_rand_vec(), 1);
+        command(1 << UCS_TRC_CMD_CAP_START);
         capture_run(words);
         wait_tap_drained();
       end
@@ -739,7 +763,15 @@ package ucs_trace_tb_pkg;
         tap.emu_delay = d;
         replay_run(16, 1, 1'b0, 1'b1, d);
         tap.emu_delay = (d == 0) ? 1 : d - 1;
-        if (d % 4 == 0) replay_run(16, 1, 1'b0, 1'b1, d);
+        if (d % 4 == 0) begin
+          // every vector mismatches: a clear of CMP_MISMATCH meets a mismatch at its edge
+          clear_all_status();
+          rpl_config(16, 2, 1'b0, 1'b1, d);
+          command(1 << UCS_TRC_CMD_RPL_START);
+          idle(12);
+          wr(UCS_TRC_STATUS, 1 << UCS_TRC_ST_MISMATCH);
+          wait_status(UCS_TRC_ST_RPL_DONE, "RPL_DONE");
+        end
       end
       rd(UCS_TRC_CMP_FIRST_IDX, value);
       // injected errors with masks and a skip; the record reloads after its status is cleared
@@ -1100,15 +1132,17 @@ package ucs_trace_tb_pkg;
         if (model.cov_trig_kind[UCS_TRC_KIND_PATTERN] < 3)
           return "fewer than three pattern triggers";
         "trig_soft":
-        if (model.cov_trig_soft < 2 || model.cov_trig_with_start == 0)
-          return "software trigger later and with the start not both seen";
+        if (model.cov_trig_soft < 2 || model.cov_trig_with_start == 0 ||
+            model.cov_stop_over_trigger == 0)
+          return "a software trigger later, with the start, or under a stop is missing";
         "pre_depth":
         if (model.cov_pre_zero == 0 || model.cov_pre_one == 0 || model.cov_pre_mid == 0 ||
             model.cov_pre_full == 0 || model.cov_pre_partial == 0)
           return "a pre-trigger depth case is missing";
         "post_len":
         if (model.cov_end_post_one == 0 || model.cov_end_post < 3 || model.cov_end_full < 2 ||
-            model.cov_end_stop_armed == 0 || model.cov_end_stop_post == 0 || model.cov_post_zero == 0)
+            model.cov_end_stop_armed == 0 || model.cov_end_stop_post == 0 ||
+            model.cov_post_zero == 0 || model.cov_end_post_exact_fill == 0)
           return "a post-trigger end case is missing";
         "saturation":
         if (model.cov_saturated < ((run_max <= 4096) ? 2 : 1) || model.cov_saturated_same == 0 ||
@@ -1126,7 +1160,8 @@ package ucs_trace_tb_pkg;
           return "looped replay of mixed runs missing";
         "compare":
         if (fewest_delay == 0 || model.cov_mismatch == 0 || model.cov_masked_diff == 0 ||
-            model.cov_record_reload == 0 || model.cov_skip == 0 || model.cov_clear_collision == 0)
+            model.cov_record_reload == 0 || model.cov_skip == 0 ||
+            model.cov_clear_collision == 0 || model.cov_record_at_clear == 0)
           return "a compare case is missing";
         "mem_access":
         if (model.cov_mem_wait_cap == 0 || model.cov_mem_wait_rpl < 2 || model.cov_mem_read_idle == 0)
