@@ -1,3 +1,4 @@
+rtl/checkers/ucs_chk_pulse_guard.sv
 rtl/checkers/ucs_timing_chk.sv
 rtl/checkers/ucs_arbiter_chk.sv
 rtl/checkers/ucs_dataswitch_chk.sv

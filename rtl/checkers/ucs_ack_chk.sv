@@ -57,16 +57,26 @@ module ucs_ack_chk (
     end
   end
 
+  // History checks pause after a reset pulse that no edge sampled.
+  logic ack_chk_history_ok;
+  ucs_chk_pulse_guard u_ack_pulse_guard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chk_history_ok(ack_chk_history_ok)
+  );
+
   default clocking ack_chk_cb @(posedge clk);
   endclocking
-  // Assertions sample the asynchronous reset at the clock only to switch themselves off.
+  // Assertions sample the asynchronous reset at the clock only to switch themselves off; the
+  // reset-state check keeps its own condition, without the pulse guard.
   // verilator lint_off SYNCASYNCNET
-  default disable iff (!rst_n || !ack_chk_armed);
-  // verilator lint_on SYNCASYNCNET
+  default disable iff (!rst_n || !ack_chk_armed || !ack_chk_history_ok);
 
+  // The reset state, as the first edge after a reset samples it.
   a_ack_reset :
-  assert property (!ack_chk_out_of_reset_q |-> ack_to_input == '0 && ack_from_output_s1 == '0)
+  assert property (disable iff (!rst_n || !ack_chk_armed) !ack_chk_out_of_reset_q |-> ack_to_input == '0 && ack_from_output_s1 == '0)
   else $error("acknowledgement registers not 0 after reset");
+  // verilator lint_on SYNCASYNCNET
 
   a_ack_input_reg :
   assert property (ack_chk_out_of_reset_q |-> ack_from_output_s1 == ack_chk_from_q1)

@@ -65,18 +65,27 @@ module ucs_arbiter_chk (
     end
   end
 
+  // History checks pause after a reset pulse that no edge sampled.
+  logic arb_chk_history_ok;
+  ucs_chk_pulse_guard u_arb_pulse_guard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chk_history_ok(arb_chk_history_ok)
+  );
+
   default clocking arb_chk_cb @(posedge clk);
   endclocking
-  // Assertions sample the asynchronous reset at the clock only to switch themselves off.
+  // Assertions sample the asynchronous reset at the clock only to switch themselves off; the
+  // reset-state check keeps its own condition, without the pulse guard.
   // verilator lint_off SYNCASYNCNET
-  default disable iff (!rst_n || !arb_chk_armed_q);
-  // verilator lint_on SYNCASYNCNET
+  default disable iff (!rst_n || !arb_chk_armed_q || !arb_chk_history_ok);
 
   // The reset state, as the first edge after reset samples it.
   a_arb_reset :
-  assert property (!arb_chk_out_of_reset_q |->
+  assert property (disable iff (!rst_n || !arb_chk_armed_q) !arb_chk_out_of_reset_q |->
                    arb_grant_q == '0 && !arb_grant_valid_q && arb_last_q == UCS_ARB_LAST_RESET)
   else $error("arbiter not in its reset state after reset");
+  // verilator lint_on SYNCASYNCNET
 
   a_arb_one_winner :
   assert property ($onehot0(arb_grant_q))

@@ -70,16 +70,26 @@ module ucs_dataswitch_chk #(
     end
   end
 
+  // History checks pause after a reset pulse that no edge sampled.
+  logic dsw_chk_history_ok;
+  ucs_chk_pulse_guard u_dsw_pulse_guard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chk_history_ok(dsw_chk_history_ok)
+  );
+
   default clocking dsw_chk_cb @(posedge clk);
   endclocking
-  // Assertions sample the asynchronous reset at the clock only to switch themselves off.
+  // Assertions sample the asynchronous reset at the clock only to switch themselves off; the
+  // reset-state check keeps its own condition, without the pulse guard.
   // verilator lint_off SYNCASYNCNET
-  default disable iff (!rst_n || !dsw_chk_armed);
-  // verilator lint_on SYNCASYNCNET
+  default disable iff (!rst_n || !dsw_chk_armed || !dsw_chk_history_ok);
 
+  // The reset state, as the first edge after a reset samples it.
   a_dsw_reset :
-  assert property (!dsw_chk_out_of_reset_q |-> data_out == '0)
+  assert property (disable iff (!rst_n || !dsw_chk_armed) !dsw_chk_out_of_reset_q |-> data_out == '0)
   else $error("data outputs not 0x00 after reset");
+  // verilator lint_on SYNCASYNCNET
 
   a_dsw_input_reg :
   assert property (dsw_chk_out_of_reset_q |-> dsw_byte_s1 == dsw_chk_din_q1)

@@ -83,11 +83,19 @@ module ucs_timing_chk #(
     end
   end
 
+  // History checks pause after a reset pulse that no edge sampled.
+  logic tim_chk_history_ok;
+  ucs_chk_pulse_guard u_tim_pulse_guard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chk_history_ok(tim_chk_history_ok)
+  );
+
   default clocking tim_chk_cb @(posedge clk);
   endclocking
   // Assertions sample the asynchronous reset at the clock only to switch themselves off.
   // verilator lint_off SYNCASYNCNET
-  default disable iff (!rst_n || !tim_chk_armed);
+  default disable iff (!rst_n || !tim_chk_armed || !tim_chk_history_ok);
   // verilator lint_on SYNCASYNCNET
 
   a_tim_state_legal :
