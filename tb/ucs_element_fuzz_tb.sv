@@ -19,8 +19,6 @@ module ucs_element_fuzz_tb #(
   localparam int MinArstEach = 3;
   // Half clock period in time units: fine enough to place a reset edge anywhere in a cycle
   localparam int HalfPeriod = 500;
-  // Edges after the release of an asynchronous pulse during which the bound checkers stay off
-  localparam int ArstQuietEdges = 6;
 
   logic        clk;
   logic        rst_n = 1'b0;
@@ -80,7 +78,6 @@ module ucs_element_fuzz_tb #(
   int arst_in_line = 0;
   int arst_in_cycle = 0;
   int arst_violations = 0;
-  int arst_open = 0;
   int rising_edges;
   bit [31:0] exp_data;
   bit [3:0] exp_ack;
@@ -99,17 +96,13 @@ module ucs_element_fuzz_tb #(
   end
 
   // Pulls rst_n low fall units after the coming rising edge and checks the outputs check units
-  // later, before the next rising edge. The bound checkers sample rst_n at the clock only and
-  // their history registers keep what they saw before such a reset, so they are switched off
-  // from the fall to ArstQuietEdges edges after the release; the model still checks every pin.
+  // later, before the next rising edge; the bound checkers stay on throughout.
   // Both delays are at least one unit, never the zero delay the scheduler warns of.
   // verilator lint_off ZERODLY
   task automatic arst_pulse(int fall, int check);
     int edges_at_fall;
     #(1 + fall);
     edges_at_fall = rising_edges;
-    arst_open++;
-    $assertkill(0, dut);
     rst_n = 1'b0;
     #(check);
     if (rising_edges == edges_at_fall) arst_in_cycle++;
@@ -120,10 +113,6 @@ module ucs_element_fuzz_tb #(
             "%0d units after an asynchronous reset: data %h ack %b", check, data_out, ack_to_input
         );
     end
-    wait (rst_n);
-    repeat (ArstQuietEdges) @(posedge clk);
-    arst_open--;
-    if (arst_open == 0) $asserton(0, dut);
   endtask
   // verilator lint_on ZERODLY
 

@@ -70,14 +70,6 @@ module ucs_element_tb #(
   int arst_fs_in_line = 0;
   int arst_violations = 0;
   bit [31:0] fs_pin_history = 0;
-  // The bound checkers sample rst_n at the clock only, and their history registers keep what
-  // they saw before a reset that falls between two edges. From each fall to ArstQuietEdges
-  // edges after the release they are switched off, and the model scoreboard alone checks the
-  // pins; +checkers_live keeps them on throughout.
-  localparam int ArstQuietEdges = 6;
-  bit checkers_live = 1'b0;
-  int arst_open = 0;
-
   // Pulls rst_n low fall units after the rising edge that follows, checks the outputs check
   // units later, before the next rising edge; the bench's falling-edge drive releases it.
   // Both delays are at least one unit (the planner's check), never the zero delay the
@@ -87,10 +79,6 @@ module ucs_element_tb #(
     int edges_at_fall;
     #(1 + fall);
     edges_at_fall = rising_edges;
-    if (!checkers_live) begin
-      arst_open++;
-      $assertkill(0, dut);
-    end
     if (data_out !== 32'h0 || ack_to_input !== 4'h0) arst_dropped++;
     rst_n = 1'b0;
     #(check);
@@ -100,12 +88,6 @@ module ucs_element_tb #(
       arst_violations++;
       $display("MISMATCH %s edge %0d: %0d units after an asynchronous reset data_out %08x ack %b",
                test_name, edges_at_fall - 1, check, data_out, ack_to_input);
-    end
-    if (!checkers_live) begin
-      wait (rst_n);
-      repeat (ArstQuietEdges) @(posedge clk);
-      arst_open--;
-      if (arst_open == 0) $asserton(0, dut);
     end
   endtask
   // verilator lint_on ZERODLY
@@ -160,7 +142,6 @@ module ucs_element_tb #(
     end
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("out=%d", fair_out)) fair_out = 0;
-    checkers_live = $test$plusargs("checkers_live");
     if (fair_out < 0 || fair_out > 3) finish_test(1'b0, "+out= must name output 0 to 3");
 
     stim = new(FS_DELAY, NIBBLE_SEL, ROUTE_SWAP_EN, seed);

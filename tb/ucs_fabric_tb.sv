@@ -13,10 +13,6 @@ module ucs_fabric_tb;
   localparam int SAMPLE_DELAY = CLK_HALF - 1;
   // Time from a reset pulse's fall to the check that every output took its reset value
   localparam int RESET_CHECK_DELAY = 1;
-  // Edges from a short reset pulse over which +pause_checkers switches the bound checkers off:
-  // their pin histories are sampled at rising edges and not reset, so they cannot follow a pulse
-  // between two edges; three edges of history, plus the edge after the pulse
-  localparam int CHECKER_PAUSE_EDGES = 4;
   localparam int PORTS = 16;
   // The routing byte is placed relative to the front elements' delayed frame start
   localparam int FRONT_FS_DELAY = 5;
@@ -85,7 +81,6 @@ module ucs_fabric_tb;
   int seed;
   bit no_model;
   bit long_pulses_only;
-  bit pause_checkers;
   int load_percent;
   int frame_count;
   string test_error;
@@ -246,7 +241,6 @@ module ucs_fabric_tb;
   int pulses_fs_in_back_line;
   int pulses_fs_next_edge;
   int pulses_in_decision_window;
-  int checker_pauses;
 
   function automatic void add_async_reset(int reset_edge, int long_edges, int gap);
     int fall;
@@ -654,11 +648,6 @@ module ucs_fabric_tb;
                   pulses_short
                   ));
       end
-      if (pause_checkers && checker_pauses != pulses_short) begin
-        fail_test(
-            $sformatf(
-            "bound checkers paused after %0d of %0d short pulses", checker_pauses, pulses_short));
-      end
       if (pulses_short + pulses_long != pulse_edge.size()) begin
         fail_test($sformatf(
                   "%0d of %0d reset pulses driven", pulses_short + pulses_long, pulse_edge.size()));
@@ -752,10 +741,6 @@ module ucs_fabric_tb;
       $display("reset pulse between edges %0d and %0d, %0d time units after the first, %s",
                reset_edge - 1, reset_edge, pulse_fall[n],
                (pulse_long[n] == 0) ? "short" : $sformatf("held for %0d edges", pulse_long[n]));
-      if (pause_checkers && pulse_long[n] == 0) begin
-        $assertoff(0, dut);
-        checker_pauses++;
-      end
       rst_n_pulse = 1'b0;
       #(RESET_CHECK_DELAY);
       if (data_out !== '0 || ack_to_input !== '0) begin
@@ -784,12 +769,6 @@ module ucs_fabric_tb;
         #(longint'(release_edge) * longint'(CLK_PERIOD) + longint'(CLK_HALF) - $time);
       end
       rst_n_pulse = 1'b1;
-      if (pause_checkers && pulse_long[n] == 0) begin
-        // On again at the falling edge before edge reset_edge + CHECKER_PAUSE_EDGES
-        release_edge = reset_edge + CHECKER_PAUSE_EDGES;
-        #(longint'(release_edge) * longint'(CLK_PERIOD) + longint'(CLK_HALF) - $time);
-        $asserton(0, dut);
-      end
     end
   end
   // verilator lint_on ZERODLY
@@ -804,7 +783,6 @@ module ucs_fabric_tb;
     pulses_fs_in_back_line = 0;
     pulses_fs_next_edge = 0;
     pulses_in_decision_window = 0;
-    checker_pauses = 0;
     frame_ack_high = '1;
     frame_ack_toggle = '0;
     frame_start = 1'b0;
@@ -827,7 +805,6 @@ module ucs_fabric_tb;
     if (!$value$plusargs("frames=%d", frame_count)) frame_count = 300;
     no_model = $test$plusargs("no_model");
     long_pulses_only = $test$plusargs("long_pulses");
-    pause_checkers = $test$plusargs("pause_checkers");
     process::self().srandom(seed);
     model = new();
     e2e   = new();
@@ -901,7 +878,6 @@ module ucs_fabric_tb;
                pulses_fs_in_back_line);
       $display("METRIC %s cover_reset_pulses_in_decision_window %0d", test_name,
                pulses_in_decision_window);
-      $display("METRIC %s bound_checker_pauses %0d", test_name, checker_pauses);
     end
     // The end-to-end checker's own verdict comes first, then the model's, then the test's
     if (e2e.errors != 0) test_error = e2e.error_text();
