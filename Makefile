@@ -156,9 +156,10 @@ elab.fabric:
 	$(call record,$@,TMPDIR=/tmp yosys -q -p '$(call elab_script,rtl/fabric.f,ucs_fabric16,)')
 
 # ---------------------------------------------------------------- coverage
-# Every run of both test lists built with line and cover-point coverage, counted per instance;
-# fails below 90% of the lines or branches of rtl/*.v, on an exclusion without a reason or one
-# that hides a reached line, and on any checker or bench cover point never hit.
+# Every run of the released test lists built with line, toggle and cover-point coverage, counted
+# per instance; fails below 90% of the lines, branches or toggle bits (both directions) of the
+# element and fabric RTL, on an exclusion without a reason or one that hides a reached point, and
+# on any checker or bench cover point never hit.
 coverage:
 	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage $(RELEASED_LISTS) && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
 

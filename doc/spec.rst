@@ -292,6 +292,11 @@ every ack is 0 from ``te+3``, whatever happened in the frame.
   at 3. If ``rst_n(t) = 0`` then every output at edge ``t`` is at its reset value and the
   state after edge ``t`` is the reset state. Data registers that do not decide anything
   (the data input and forward registers) are not reset.
+* The clear is asynchronous: every output takes its reset value as soon as ``rst_n``
+  falls, also between edges. A pulse that falls and rises between edges ``t-1`` and ``t``
+  leaves the element in the reset state for edge ``t``, which then samples its inputs as
+  the first edge after reset does (a frame start at ``t`` enters the delay line); a frame
+  start already in the delay line is cleared.
 * After reset the element is idle, ignores active bits, and starts its first frame at the
   first delayed frame start. A frame start on the first edge after reset is a normal frame
   start (``ts`` = that edge when ``FS_DELAY = 0``).
@@ -351,6 +356,16 @@ sees what the back passed two cycles before: 0 over ``[max(ta+5, ts+8), ta+10)``
 when ``ta < ts+3``, over ``[ta+5, ts+8)`` the tail of the back's ack window of the
 *previous* frame on that link. This follows from the element table applied per element;
 an input port controller of the fabric takes its acknowledgement from ``[ta+10, te+3)``.
+
+Fronts with different first active edges. Each front element has its own ``ta_f``
+(section 3) and forwards its routing byte even when its own decision is cut. Back ``b``'s
+``ta`` is the earliest forwarded routing byte that reaches it, ``min(ta_f) + 3`` over the
+fronts with a cell for ``b``; a front whose routing byte arrives later is a late input at
+that back (section 6): it makes no request, its cell goes nowhere and its input sees a
+negative acknowledgement. Over ``[ta_f+10, te+3)`` an input sees
+``ack_from_output[q](t-4)`` if its cell was delivered on output ``q``, and 0 if it lost at
+its front, at its back or as a late input. This is why all sixteen inputs of a fabric
+inject on the same edge (section 12).
 
 With a back delay of 5 (the reference's faulty
 back element) the back's frame is three cycles early against its data and the cell tail is
@@ -496,7 +511,8 @@ module body.
                                                           FS_DELAY 0 + forward
    swap logic vanishes when tied off                      eqy                      ``make formal``
    bound SVA twins of the properties                      Verilator ``--assert``   ``make test``
-   90% of RTL lines and branches, every cover point hit   Verilator coverage data  ``make coverage``
+   90% of RTL lines, branches and toggle bits (both       Verilator coverage data  ``make coverage``
+   directions), every cover point hit
    30 one-line RTL faults each caught, or proved          faults on copies, eqy    ``make mutants``
    equivalent (at most two waived)
    no latch, loop, undriven or multiply driven net        Yosys read_slang         ``make elab``
