@@ -1,0 +1,616 @@
+============================================================================
+ucalegon-switch: fabric cell, link protocol and transmitter (``ucs_lnk_tx``)
+============================================================================
+
+:Scope: the cell format and the link protocol on every fabric input and output link of a
+        rebuilt switch, shared by the port controllers, the traffic generator and the
+        traffic checker; ``ucs_lnk_tx``, the fabric-link transmitter; the rules that the
+        fabric-link receiver follows.
+:Related: the element specification (ucalegon-switch: switching element and fabric),
+          sections "Frame timing", "Routing byte", "Bad input", "The 16x16 fabric" and
+          "Integration"; the library specification (ucalegon-switch: library cells of the
+          companion blocks), section "ucs_lib_crc8: CRC-8 step".
+
+.. contents::
+   :local:
+   :depth: 1
+
+1. Overview
+===========
+
+A port controller or a traffic generator puts one *fabric cell* per frame on a fabric input
+link; the element (or the 16x16 fabric) decides from its routing byte, switches it, and
+returns an acknowledgement on the same link. At the far side a port controller or a
+traffic checker takes the cell from a fabric output link and drives the acknowledgement
+that the element passes back. Nothing in this document changes the element or the fabric:
+everything below follows from their pin tables.
+
+::
+
+    cell source       +--------------- ucs_lnk_tx ----------------+
+   (queue RAM or  --->| offer reg -> routing byte, tag            |  data_out   +-----------+  data   +----------+
+    generator)   <----| byte requests (index, fixed latency)      |------------>| element   |-------->| receiver |
+                 ---->| byte reg -> pads, header, payload, CRC-8  |             | or fabric |         | (later)  |
+                      | frame position, launch, cut detection     |<------------|           |<--------|          |
+   frame_start ------>| ack sample, delivered / retry / drop      | ack_to_input+-----------+ ack_from+----------+
+   settings --------->| settings pipeline and check -> cfg_err    |                           _output
+                      +--------------------------------------------+
+
+Two deployments are supported, each with its own figures:
+
+.. table:: Deployments
+
+   ================= ====== ================================================================
+   deployment        code   what the link drives
+   ================= ====== ================================================================
+   4x4 element       0      an original element (``FS_DELAY = 0``, strips the routing byte)
+   16x16 fabric      1      a front element of ``ucs_fabric16`` (``FS_DELAY = 5``, forwards);
+                            the cell leaves through a back element (``FS_DELAY = 8``, strips)
+   ================= ====== ================================================================
+
+2. Conventions
+==============
+
+As in the element's specification: every pin is sampled at rising edges of ``clk``;
+``x(t)`` is the value of pin ``x`` at edge ``t``, inputs and outputs alike; a flop that
+loads at edge ``t`` shows its new value at edge ``t+1``; intervals are half open.
+
+* ``t0``: an edge at which the external frame start is high, ``frame_start(t0) = 1``. Every
+  high edge starts a frame (level sensitive, as in the element). ``t0'`` is the next one.
+  Every transmitter and receiver of a switch takes its ``frame_start`` from the same
+  generator output as the element or the fabric (equal taps), so ``t0`` is the same edge at
+  all of them.
+* ``D``: the deployment's element frame-start delay, 0 for the 4x4 element and 5 for the
+  fabric (its front elements). The element's ``ts`` is ``t0 + D`` and its ``te`` is
+  ``t0' + D``.
+* ``ta``: the edge at which the routing byte is on the link. On a link driven by
+  ``ucs_lnk_tx``, ``ta = t0 + LAUNCH``. The link is a wire: ``data_in`` of the element
+  at edge ``t`` is the transmitter's ``data_out(t)``, and the transmitter's
+  ``ack_to_input(t)`` is the element's pin at edge ``t``.
+* ``L``: a frame's length, ``t0' - t0``.
+
+3. Fabric cell
+==============
+
+.. table:: Fabric cell on a link, byte ``k`` on the link at edge ``ta + k``
+
+   ======== ============================================================================
+   byte     content
+   ======== ============================================================================
+   0        routing byte (section 4)
+   1, 2     pad, 0x00: consumed by the element's decision, never delivered
+   3        tag: bit 0 = 1 (cell present), bit 1 the cell's priority (1 = high),
+            bits 5:2 the source port (0 .. 15), bits 7:6 = 0
+   4 .. 7   the ATM header without its HEC, as translated by the port controller
+            (octets 1 to 4: GFC or VPI, VPI, VCI, PT, CLP), octet 1 first
+   8 .. 55  the 48 payload bytes, in order
+   56       CRC-8 over bytes 3 .. 55 (section 3.1)
+   after    0x00 until the next routing byte
+   ======== ============================================================================
+
+The element delivers ``data_in(ta+3) .. data_in(te)``, so bytes 3 to 56 (54 bytes, tag to
+CRC) reach the receiver; the routing byte and the pads never do. The HEC is not carried:
+the output port controller regenerates it.
+
+3.1 Link CRC
+------------
+
+Generator ``x^8 + x^2 + x + 1``, MSB first: the step of the library cell ``ucs_lib_crc8``
+(library specification, "ucs_lib_crc8: CRC-8 step"). The link fixes:
+
+.. table:: Link CRC parameters
+
+   ================= ===========================================================
+   parameter         value
+   ================= ===========================================================
+   initial value     0xFF (a zero register would let leading zero bytes pass)
+   bytes covered     3 .. 55 in link order: 53 steps, ``crc = step(crc, byte)``
+   final XOR         0x00: byte 56 is the register after the 53rd step
+   ================= ===========================================================
+
+A receiver checks by recomputing over bytes 3 .. 55 and comparing with byte 56; a 54th
+step over byte 56 gives 0 for a correct cell.
+
+Worked example (computed once in Python before the RTL existed, bit-serially and, as a
+cross-check, by long division of ``(0xFF * x^(8*52) + M(x)) * x^8`` by the generator; both
+give the same values): a fabric cell to destination 9 with high priority from source 6,
+header ``12 34 56 78``, payload bytes ``00 01 02 .. 2F``::
+
+   byte  0  routing byte   0x6B   (fabric: back 2, output 1, both priority bits set)
+   byte  3  tag            0x1B   (present, high priority, source 6)
+   CRC steps   crc_in  byte   crc_out
+   byte  3     0xFF    0x1B   0xB2
+   byte  4     0xB2    0x12   0x69
+   byte  5     0x69    0x34   0x94
+   byte  6     0x94    0x56   0x40
+   byte  7     0x40    0x78   0xA8
+   byte  8     0xA8    0x00   0x51
+   ...
+   byte 56  CRC            0x9B   (after byte 55 = 0x2F)
+
+A cell whose tag is 0x01 and whose bytes 4 .. 55 are all 0x00 has the CRC 0xD6.
+
+4. Routing byte
+===============
+
+The element decodes bit 0 (active), and in the selected nibble bit 1 (priority) and bits
+3:2 (route) (element specification, "Routing byte", assumption A1). The transmitter forms
+the byte from the cell's destination port ``dest`` and priority ``prio``:
+
+.. table:: Routing byte per deployment
+
+   ======== ======================= =====================================================
+   bit      4x4 element (code 0)    16x16 fabric (code 1)
+   ======== ======================= =====================================================
+   0        1 (active)              1 (active)
+   1        ``prio``                ``prio`` (front element)
+   3:2      ``dest[1:0]``           ``dest[3:2]``: the back element, ``dest / 4``
+   4        0                       0 (unused by the back element)
+   5        0                       ``prio`` (back element)
+   7:6      0                       ``dest[1:0]``: the back's output, ``dest mod 4``
+   ======== ======================= =====================================================
+
+In the 4x4 element deployment ``dest[3:2]`` is ignored. Examples: 4x4 element, destination
+2, low priority: 0x09; fabric, destination 15, low priority: 0xCD; fabric, destination 9,
+high priority: 0x6B.
+
+5. Link timing
+==============
+
+5.1 Launch and delivery
+-----------------------
+
+Every transmitter sends the routing byte at ``ta = t0 + LAUNCH``. All transmitters of one
+element or fabric use the same ``LAUNCH``, so their routing bytes arrive together: an
+active bit that rises later than the first is bad input to the element (it makes no
+request). ``LAUNCH`` must put ``ta`` inside the element's frame, ``ta > ts``, so
+``LAUNCH >= D + 1``, and must leave room for the 57 bytes before the element's frame ends:
+``te - ta >= 56``, that is ``L + D >= LAUNCH + 56``.
+
+.. table:: Deployment figures (element specification, "Frame timing", "The 16x16 fabric", "Integration")
+
+   ========================================= ======================== ========================
+   figure                                    4x4 element              16x16 fabric
+   ========================================= ======================== ========================
+   ``D``, element frame start                ``ts = t0``              ``ts = t0 + 5`` (front)
+   default ``LAUNCH``                        1                        6
+   routing byte                              ``ta = t0 + 1 = ts + 1`` ``ta = t0 + 6 = ts + 1``
+   bytes delivered to the receiver           ``data_in(ta+3 .. te)``  ``data_in(ta+3 .. te)``
+   delivery interval at the receiver         ``[ta+5, te+3)``         ``[ta+8, te+6)``
+   data latency                              2                        5
+   cell byte ``k >= 3`` at the receiver      ``ta + k + 2``           ``ta + k + 5``
+   acknowledgement window at the transmitter ``[ta+5, te+3)``         ``[ta+10, te+3)``
+   ``ack_to_input(t)`` inside the window     ``ack_from_output(t-2)`` ``ack_from_output(t-4)``
+   minimum frame at the default ``LAUNCH``   57 (``te - ta = L - 1``) 57 (``te - ta = L - 1``)
+   ========================================= ======================== ========================
+
+The default ``LAUNCH`` is the earliest routing byte the element accepts, ``ta = ts + 1``
+(the byte at ``ts`` belongs to the ending frame): it leaves the most room in the frame,
+and with it the minimum frame length is 57 cycles in both deployments, the fsgen's minimum
+``FRAME_LEN``. The fabric's end-to-end offsets compose the front (latency 3, forward) and
+the back (latency 2, strip): the back's frame start is ``ts + 3``, so it sees the routing
+byte at its own ``ta`` and the CRC byte at its own ``te`` at the latest.
+
+4x4 element, ``LAUNCH = 1``, a frame of ``L = 64`` (``te = ta + 63``); ``R`` routing byte,
+``T`` tag, ``H1 .. H4`` header, ``P0 ..`` payload, ``C`` CRC, ``.`` 0x00::
+
+   edge             t0  ta  +1  +2  +3  +4  +5  +6  ... +55 +56 +57 +58 ... te  te+1 te+2 te+3
+   frame_start      1   0   0   0   0   0   0   0       0   0   0   0       1
+   ts, te (element) ts                                                     te
+   data_out (link)  .   R   .   .   T   H1  H2  H3  ... P47 C   .   .   ... .   R'
+   element output   .   .   .   .   .   .   T   H1  ... P45 P46 P47 C   ... .   .    .    .
+   ack window           [ta+5 ........................................................ te+3)
+
+16x16 fabric, ``LAUNCH = 6``, ``L = 64`` (``t0' = ta + 58``, ``te = t0' + 5 = ta + 63``);
+columns from ``ta`` are offsets from ``ta``::
+
+   edge             t0   t0+5 ta  +3  +4  +7  +8  +9  ... +56 +57 ... +61 +62 ... t0' ... te  te+1 ... te+6
+   frame_start      1    0    0   0   0   0   0   0       0   0       0   0       1
+   front ts, te          ts                                                              te
+   data_out (link)  .    .    R   T   H1  H4  P0  P1  ... C   .   ... .   .   ... .   ... .   R'
+   fabric output    .    .    .   .   .   .   T   H1  ... P43 P44 ... C   .   ... .   ... .   .   ... .
+   ack window                                [ta+10 ......................................... te+3)
+
+Shortest frame, ``L = 57``: in the 4x4 element the CRC is on the link at ``te = t0'``, the
+next routing byte at ``t0' + 1``; in the fabric the CRC is on the link at
+``ta + 56 = t0' + 5 = te``, five edges after the next external frame start, and the next
+routing byte follows at ``t0' + 6``. A transmitter therefore judges a frame start against
+the element's frame end ``te``, not against its own last byte (section 5.3).
+
+5.2 Acknowledgement
+-------------------
+
+*Transmitter.* ``ucs_lnk_tx`` samples ``ack_to_input`` once per launched cell, at edge
+``ta + ACK``. ``ACK`` must lie inside the deployment's window for every frame the cell can
+complete in: ``ACK >= 5`` (4x4 element) or ``ACK >= 10`` (fabric; earlier edges of the
+front's window can show the previous frame's acknowledgement); and, since a complete cell
+has ``te >= ta + 56``, any ``ACK <= 58`` is before ``te + 3``. The transmitter further
+limits ``ACK <= 50`` so that the sample is registered before its decision (section 6.7).
+
+*Receiver.* The receiver's frame begins ``RX_OFFSET`` edges after its frame start:
+``b = t0 + RX_OFFSET``, ``b' = t0' + RX_OFFSET``. The default is the edge at which the
+element's output frame begins, where the previous frame's delivery interval ends: ``te + 3``
+of the previous frame for the 4x4 element (``RX_OFFSET = D + 3 = 3``), ``te + 6`` for the
+fabric (``RX_OFFSET = D + 6 = 11``):
+
+.. table:: Receiver frame and acknowledgement hold
+
+   ================================== ============================ ============================
+   figure                             4x4 element                  16x16 fabric
+   ================================== ============================ ============================
+   default ``RX_OFFSET``              3 (``b = ts + 3``)           11 (``b = ts + 6``)
+   delivery window of a frame         ``[b+3, b')``                ``[b+3, b')``
+   ``ack_from_output`` level          changes at ``b``, held       changes at ``b``, held
+                                      over ``[b, b')``             over ``[b, b')``
+   default ``ACK``                    32                           37
+   level the sample sees              ``b + LAUNCH + ACK - 5``     ``b + LAUNCH + ACK - 15``
+   with the defaults                  ``b + 28``                   ``b + 28``
+   ================================== ============================ ============================
+
+The receiver drives ``ack_from_output`` as a level that changes only at ``b`` and holds
+for the whole frame ``[b, b')``; a positive level is a promise that the cell arriving in
+that frame's delivery window is stored. The transmitter's sample sees
+``ack_from_output(ta + ACK - 2)`` (element) or ``ack_from_output(ta + ACK - 4)`` (fabric),
+which is ``h`` edges into the hold:
+
+* 4x4 element: ``h = LAUNCH + ACK - 5``; from ``ACK >= 5`` and ``LAUNCH >= 1``, ``h >= 1``;
+  from ``ACK <= 50`` and ``LAUNCH + 56 <= L``, ``h <= L - 11``.
+* fabric: ``h = LAUNCH + ACK - 15``; from ``ACK >= 10`` and ``LAUNCH >= 6``, ``h >= 1``;
+  from ``ACK <= 50`` and ``LAUNCH + 51 <= L``, ``h <= L - 16``.
+
+So for every valid setting, in both deployments, the sample falls inside the hold of the
+frame in which the cell is delivered. The defaults put it 28 edges into the hold, the
+middle of the shortest frame (57): the receiver's frame start may lag or lead the
+transmitters' by up to 28 edges before the sample leaves the hold. With the default ``LAUNCH``
+every edge of the element's window maps into the hold as well (``[b+1, b'-2)`` element,
+``[b+1, b'-7)`` fabric), so the earliest sample, ``ACK`` 5 or 10, sees ``b + 1``.
+
+Defaults, ``n`` the level of frame ``n``; 4x4 element (``b = t0 + 3``, sample at
+``ta + 32 = t0 + 33``)::
+
+   edge              t0    t0+3=b  t0+5  t0+6  ...  t0+31   t0+33   ...  t0'   t0'+3=b'
+   ack_from_output   n-1   n       n     n     ...  n       n       ...  n     n+1
+   ack_to_input      x     0       0     n     ...  n       n       ...  n     (next frame)
+                                                            ^ sample: ack_from_output(t0+31) = b+28
+
+16x16 fabric (``b = t0 + 11``, ``ta = t0 + 6``, sample at ``ta + 37 = t0 + 43``)::
+
+   edge              t0    t0+11=b  t0+13  t0+16  ...  t0+39   t0+43   ...  t0'+11=b'
+   ack_from_output   n-1   n        n      n      ...  n       n       ...  n+1
+   ack_to_input      x     x        0      n      ...  n       n       ...
+                                                               ^ sample: ack_from_output(t0+39) = b+28
+
+(``ack_to_input`` of a winner; ``x``: the previous frame's tail or 0, as in the element's
+specification.)
+
+Because both sides act on the same level, a retry never duplicates a cell and a positive
+acknowledgement never loses one, except for a cell that the receiver finds truncated or
+corrupted, which it drops and counts. The element passes the acknowledgement only to the
+input that won the output; a cell that lost at the front or the back sees 0 and is retried.
+
+5.3 Cut frames
+--------------
+
+A frame start that arrives early *cuts* a launched cell when the element's frame ends
+before the cell's last byte: ``t0' + D < ta + 56``, that is a frame start at an edge in
+``[ta, ta + 55 - D]``. Then:
+
+* The transmitter drives 0x00 from the next edge on (or, with ``LAUNCH = 1``, the next
+  cell's routing byte, which belongs to the new frame), stops its byte requests, and
+  reports the cell as not delivered: it is retried, or dropped at its retry limit.
+* The element ends the frame at ``te = t0' + D``. A frame start at ``ta + 1`` or
+  ``ta + 2`` of the element cuts its decision window: nothing is granted and every
+  acknowledgement stays 0. A later cut delivers the bytes up to ``te``; the receiver's frame
+  ends before the CRC byte, and it drops the cell as truncated.
+* Nothing leaks into the next frame: the cut cell's bytes stop at ``te`` or earlier, and
+  the new frame's first non-zero byte is its own routing byte.
+
+In the fabric a frame start at ``ta + 51 .. ta + 55`` (before the transmitter's last byte,
+but with ``te >= ta + 56``) is a normal frame start: the cell continues and is judged by
+its acknowledgement. A frame start before ``ta`` (at or before the routing byte's load)
+simply starts a new frame, and the cell is launched in that frame instead.
+
+5.4 Receiver framing
+--------------------
+
+For the fabric-link receiver (built later, from this section): the receiver takes its frame
+``[b, b')`` from ``frame_start`` and ``RX_OFFSET``. A cell is the first byte with bit 0 set
+inside the delivery window ``[b+3, b')``, followed by 53 bytes (header, payload, CRC). A
+frame that ends before the CRC byte truncates the cell (dropped, counted); a CRC mismatch
+is dropped and counted; any other non-zero byte inside ``[b, b')`` is a stray byte. The
+acknowledgement for frame ``n`` is the level over ``[b(n), b(n+1))``, decided before
+``b(n)``.
+
+6. ``ucs_lnk_tx``: fabric-link transmitter
+==========================================
+
+6.1 Pins
+--------
+
+Every output is driven straight from a flop. Every input goes into a flop, except
+``frame_start``, which also selects, through one level of logic, what the link register
+loads at a frame start (a cut or, with ``LAUNCH = 1``, a launch must act at that very edge).
+
+.. table:: ``ucs_lnk_tx`` pins
+
+   ===================== ===== ======= ======= =================================================
+   pin                   dir   width   reset   meaning
+   ===================== ===== ======= ======= =================================================
+   ``clk``               in    1       --      switch clock, rising edge
+   ``rst_n``             in    1       --      asynchronous assert, active low, released
+                                               synchronously by the user
+   ``frame_start``       in    1       --      external frame start ``t0`` (the fabric's)
+   ``cfg_deploy``        in    1       --      deployment: 0 4x4 element, 1 16x16 fabric
+   ``cfg_launch``        in    8       --      ``LAUNCH``
+   ``cfg_ack``           in    8       --      ``ACK``
+   ``cfg_frame_len``     in    16      --      programmed frame length ``L_prog`` (the fsgen's
+                                               ``FRAME_LEN``)
+   ``cfg_retry_limit``   in    8       --      retries per cell, 0 = no limit
+   ``cell_valid``        in    1       --      a cell is offered
+   ``cell_dest``         in    4       --      its destination port
+   ``cell_prio``         in    1       --      its priority, 1 = high
+   ``cell_src``          in    4       --      its source port (into the tag)
+   ``lnk_tx_rd_en``      out   1       0       byte request
+   ``lnk_tx_rd_idx``     out   6       0       requested byte: 0 .. 51 = cell bytes 4 .. 55;
+                                               0 while ``lnk_tx_rd_en`` is low
+   ``cell_data``         in    8       --      the requested byte, two edges after the request
+   ``data_out``          out   8       0x00    the link
+   ``ack_to_input``      in    1       --      the element's acknowledgement for this link
+   ``lnk_tx_launch``     out   1       0       pulse: the routing byte is on the link
+   ``lnk_tx_delivered``  out   1       0       pulse: result, delivered
+   ``lnk_tx_retry``      out   1       0       pulse: result, not delivered, will be retried
+   ``lnk_tx_dropped``    out   1       0       pulse: result, not delivered, retry limit
+                                               reached, dropped
+   ``lnk_tx_cut``        out   1       0       with ``lnk_tx_retry`` or ``lnk_tx_dropped``:
+                                               the cause was a cut frame
+   ``lnk_tx_cfg_err``    out   1       0       level: the settings are invalid, nothing is
+                                               launched
+   ===================== ===== ======= ======= =================================================
+
+6.2 Settings
+------------
+
+``settings(e)`` are the five ``cfg_*`` pins at edge ``e``. The transmitter registers them
+and checks them in a three-stage pipeline: everything it does at edge ``t`` uses
+``settings(t-3)``, and ``lnk_tx_cfg_err(t)`` shows whether ``settings(t-3)`` are invalid. If
+``rst_n`` was low at any of the edges ``t-3 .. t-1``, the settings at ``t`` are *absent*:
+treated as invalid for launching, with ``lnk_tx_cfg_err(t) = 0`` and ``LAUNCH`` taken as 0.
+The settings are valid if and only if:
+
+.. table:: Valid settings (``D`` = 0 for code 0, 5 for code 1)
+
+   ================================= =================================================
+   rule                              why
+   ================================= =================================================
+   ``LAUNCH >= D + 1``               the routing byte lies after the element's ``ts``
+   ``LAUNCH + 56 <= L_prog + D``     a frame of the programmed length holds the cell,
+                                     ``te - ta >= 56`` (the frame-too-short error)
+   ``ACK_MIN <= ACK <= 50``          inside the acknowledgement window for every
+                                     complete cell; ``ACK_MIN`` = 5 (code 0), 10 (code 1)
+   ================================= =================================================
+
+The check uses the programmed length, so a frame-too-short configuration is reported
+before any cell is launched, whether or not frames are running. Invalid settings launch
+nothing; a cell being retried stays held. ``lnk_tx_cfg_err`` is a level; the user makes it
+sticky in its status register. Frames that are actually shorter than the cell are caught
+at run time as cuts (section 5.3); frames longer than ``L_prog`` are normal.
+
+.. table:: Setting defaults for the user's registers
+
+   ============================= ============= ==============
+   setting                       4x4 element   16x16 fabric
+   ============================= ============= ==============
+   ``LAUNCH``                    1             6
+   ``ACK``                       32            37
+   ``L_prog``                    64            64
+   retry limit                   0 (none)      0 (none)
+   receiver ``RX_OFFSET``        3             11
+   ============================= ============= ==============
+
+6.3 Frames and the launch point
+-------------------------------
+
+Each edge with ``frame_start = 1`` starts a frame, whatever is in progress. Its *load edge*
+``l = t0 + max(LAUNCH, 1) - 1``, with ``LAUNCH`` from ``settings(t0-3)``, is the edge at
+which the link register loads the routing byte, so ``ta = l + 1 = t0 + LAUNCH``. A frame
+start at any edge in ``(t0, l]`` starts a new frame and the old one has no load edge. The
+*offer edge* is ``o = l - 1 = ta - 2``: the transmitter launches with the offer
+(``cell_valid``, ``cell_dest``, ``cell_prio``, ``cell_src``) at edge ``o``. With
+``LAUNCH = 1``, ``o = t0 - 1`` lies before the frame start: the transmitter samples the
+offer at every edge.
+
+A cell is launched at the load edge ``l`` when all of these hold:
+
+1. ``cell_valid(o) = 1``;
+2. ``settings(l-3)`` are valid;
+3. the slot is free: the previous cell is being retried (its result was *retry*, section
+   6.5), or it was cut at this very edge and will be retried (``LAUNCH = 1`` only), or its
+   delivered or dropped result was decided at an edge ``d <= l - 3`` (the user sees that
+   result at ``d + 1 <= o - 1`` and has changed its offer by ``o``); after reset the slot
+   is free;
+4. no byte of an earlier cell remains to be sent (its CRC byte is on the link at ``l`` or
+   earlier, or it is cut at ``l``). With valid settings this can only fail after a change
+   of deployment between frames.
+
+Per-cell settings are taken from ``settings(l-3)`` at each launch: the deployment (routing
+byte, cut window, decision edge) and ``ACK``. The retry limit is taken at the cell's first
+launch (from a free slot, not a retry).
+
+6.4 Cell source and byte schedule
+---------------------------------
+
+The user offers one cell at a time and *holds* it from the offer edge of its first launch
+until it sees ``lnk_tx_delivered`` or ``lnk_tx_dropped`` for it: ``cell_valid`` stays high,
+the fields do not change, and every request of index ``k`` returns the same byte. A retried
+cell is therefore resent unchanged without the transmitter storing it. After the result the
+user may offer the next cell; the transmitter launches it only from an offer edge after the
+result's edge (``o >= d + 2`` for a result pulse at ``d + 1``), so an offer changed by a
+flop that samples the result is always seen.
+
+The transmitter requests header and payload byte ``k`` (cell byte ``4 + k``) at edge
+``ta + k``, ``k = 0 .. 51``: ``lnk_tx_rd_en(ta+k) = 1`` and ``lnk_tx_rd_idx(ta+k) = k``.
+The user returns it at ``cell_data(ta + k + 2)``; the transmitter puts it on the link at
+``ta + k + 4``. The request is a pure schedule (no handshake): the latency of 2 lets a RAM
+user register its read data once (address from ``lnk_tx_rd_idx`` into the RAM at edge
+``ta + k``, data registered at ``ta + k + 1``, shown at ``ta + k + 2``); a prefetching
+user may ignore the index and stream its bytes at the same edges. A cut stops the
+requests at the cut edge.
+
+::
+
+   edge            o=ta-2  ta-1  ta    +1    +2    +3    +4    +5   ...  +51   +52   +53   +54   +55   +56
+   cell_valid      1
+   lnk_tx_launch   0       0     1     0
+   lnk_tx_rd_en    0       0     1     1     1     1     1     1    ...  1     0
+   lnk_tx_rd_idx   0       0     0     1     2     3     4     5    ...  51    0
+   cell_data                                 B0    B1    B2    B3   ...  B49   B50   B51
+   data_out        .       .     R     .     .     T     B0    B1   ...  B47   B48   B49   B50   B51   C
+
+``B0 .. B3`` are the header octets 1 to 4, ``B4 .. B51`` the payload; ``C`` is the CRC over
+``T, B0 .. B51``.
+
+6.5 Acknowledgement sample and result
+-------------------------------------
+
+For a cell launched with routing byte at ``ta``:
+
+* It is *cut* by the first frame start at an edge ``t'`` in ``[ta, ta + 55 - D]``
+  (section 5.3). Its result is decided at ``d = t'``.
+* Otherwise its acknowledgement is ``ack_to_input(ta + ACK)``, and its result is decided at
+  ``d = ta + DEC``, ``DEC = 55`` (4x4 element) or 52 (fabric): after the last edge at which a
+  frame start could cut it, and after the user has returned its last byte (at ``ta + 53``),
+  so that the user may release the cell as soon as it sees the result.
+* *Delivered* if it was not cut and the sample is 1. Otherwise it failed: *dropped* if the
+  cell's retry limit ``N`` is non-zero and it has already been retried ``N`` times,
+  *retried* otherwise. With ``N = 0`` a cell is retried until delivered.
+* The result pulses are at ``d + 1``: ``lnk_tx_delivered``, ``lnk_tx_retry`` or
+  ``lnk_tx_dropped``, exactly one per launched cell, with ``lnk_tx_cut`` beside
+  ``lnk_tx_retry`` or ``lnk_tx_dropped`` when it was cut. For an uncut cell that is
+  ``ta + 56`` (4x4 element: the edge of its CRC byte) or ``ta + 53`` (fabric).
+
+A retried cell is launched again at the next load edge at which the offer is valid and the
+settings are valid: in the next frame, and for a cut with ``LAUNCH = 1`` in the frame that
+the cutting frame start begins. A cell is launched at most ``N + 1`` times.
+
+6.6 Throughput
+--------------
+
+A retry always goes out in the very next frame (at the next load edge). A new cell after a
+delivered or dropped one needs its load edge ``l >= d + 3``; with frames of length ``L``
+back to back, ``l = ta + L - 1``, so a cell is launched in every frame while one is offered
+for ``L >= 59`` in the 4x4 element deployment and for every valid ``L`` (57 and more) in the
+fabric. A 4x4 element run at ``L`` = 57 or 58 leaves one frame empty after each delivered or
+dropped cell: the cut window reaches ``ta + 55`` and the user has no time to change its
+offer. This is a limit of this specification.
+
+6.7 Cycle model
+---------------
+
+This is the behaviour at each edge ``t`` with ``rst_n(t) = 1``, written as the RTL does it.
+The state is the content of the registers after edge ``t - 1``; ``data`` is what
+``data_out(t)`` shows. ``S = settings(t-3)``, ``O`` the offer at ``t - 1``,
+``B = cell_data(t-1)``, ``A = ack_to_input(t-1)``, ``fs = frame_start(t)``::
+
+   state:  data, act, idx            byte on the link, a cell in flight, its index 0..56
+           st in {IDLE, PEND, RETRY}, settle (0..2), rem, limited
+           cutmax, dec, ackp, tag, crc, ackv              of the cell in flight
+           lcnt, trig                                     launch point countdown
+
+   launch_pt = fs ? (S.launch <= 1) : trig
+   cut       = fs and act and st == PEND and idx <= cutmax
+   decide    = act and st == PEND and idx == dec and not cut
+   fail      = cut or (decide and not ackv)
+   drop      = fail and limited and rem == 0
+   retry     = fail and not drop
+   slot      = st == RETRY or (st == IDLE and settle == 0) or retry
+   tail      = act and idx < 56 and not cut
+   launch    = launch_pt and O.valid and S.valid and slot and not tail
+
+   # launch point (LAUNCH = 0 counts as 1)
+   if fs:  lcnt' = max(S.launch, 1) - 1;  trig' = (S.launch == 2)
+   else:   lcnt' = max(lcnt - 1, 0);      trig' = (lcnt == 2)
+
+   # result and slot
+   if decide and ackv or drop:  st' = IDLE;  settle' = 2
+   else:                        settle' = max(settle - 1, 0)
+   if retry:                    st' = RETRY;  rem' = rem - 1 if limited
+   if launch:
+       if st == IDLE:           rem' = S.limit;  limited' = (S.limit != 0)
+       st' = PEND
+       cutmax' = 55 - D;  dec' = DEC;  ackp' = S.ack + 1       (D, DEC of S.deploy)
+   delivered' = decide and ackv;  retry_out' = retry;  dropped' = drop;  cut_out' = cut
+   launch_out' = launch
+
+   # link byte
+   if launch:                  data' = RB(O, S.deploy); act' = 1; idx' = 0
+                               tag' = TAG(O); crc' = 0xFF; ackv' = 0
+   elif cut or not act or idx == 56:
+                               data' = 0x00; act' = 0
+   else:                       idx' = idx + 1
+                               data' = 0x00 for idx' in {1, 2}; tag for 3; B for 4..55;
+                                       crc for 56
+                               crc' = step(crc, tag for idx' = 3, B for 4..55)
+   if act and st == PEND and idx == ackp and not launch:  ackv' = A
+
+   rd_en' = act' and idx' <= 51;  rd_idx' = idx' if rd_en' else 0
+
+``RB`` and ``TAG`` are the routing byte and tag of sections 3 and 4; ``step`` is
+``ucs_lib_crc8``; ``S.valid`` is the table of section 6.2, false for absent settings. The
+outputs after edge ``t`` are the primed values, seen at ``t + 1``; ``lnk_tx_cfg_err(t+1)``
+is ``settings(t-2)`` invalid. Reset clears every state variable above (``st = IDLE``,
+outputs 0, ``data = 0x00``) and empties the settings pipeline.
+
+7. Bound checker
+================
+
+``rtl/checkers/ucs_lnk_bind.sv`` binds ``ucs_lnk_tx_chk`` into every ``ucs_lnk_tx``;
+``rtl/checkers/lnk_checkers.f`` lists them. The checker watches the pins only and asserts,
+with concurrent SVA and a small shadow of the link:
+
+* the link is 0x00 except on the 57 bytes of a cell that starts with ``lnk_tx_launch``: the
+  routing byte with bit 0 set and formed for the cell's deployment from the tag's fields and
+  the destination, two 0x00 pads, the tag with bit 0 set and bits 7:6 clear, and a CRC byte
+  equal to the checker's own CRC over bytes 3 .. 55; a cell ends early only at a cut;
+* a launch is ``LAUNCH`` edges after a frame start with no other frame start in between,
+  with valid settings (``lnk_tx_cfg_err`` low at ``ta - 1``) and the offer valid at
+  ``ta - 2``;
+* exactly one result per launch, at ``ta + DEC + 1`` or one edge after its cut; results are
+  one-hot; ``lnk_tx_cut`` only with retry or dropped; a cut only at a frame start in
+  ``[ta, ta + 55 - D]``; a delivered result only if ``ack_to_input(ta + ACK) = 1``;
+* ``lnk_tx_rd_en`` and ``lnk_tx_rd_idx`` follow the schedule of section 6.4, index 0 while
+  idle;
+* the user holds its cell: ``cell_valid`` high at every offer edge of a retried cell, and a
+  relaunched cell is byte for byte the cell first launched (routing byte, tag, header,
+  payload, CRC);
+* a retry goes out at the next load edge with a valid offer and valid settings.
+
+8. Checks
+=========
+
+``ucs_lnk_tx`` is a lint and elaboration top of ``tests/cases/lnk.configs`` (``make
+lint.verilator.top.ucs_lnk_tx lint.slang.top.ucs_lnk_tx elab.top.ucs_lnk_tx``). Its block
+bench, reference model and tests are written from this document by someone other than its
+designer.
+
+9. Assumptions
+==============
+
+.. table:: Choices this specification makes
+
+   ==== ============================================================ ============================================
+   id   choice                                                       reason
+   ==== ============================================================ ============================================
+   L1   tag layout: present bit 0, priority bit 1, source bits 5:2   the architecture fixes the tag's content,
+                                                                     not its layout
+   L2   link CRC initial value 0xFF, final XOR 0x00                  a non-zero start makes leading zeros count;
+                                                                     the last byte is the plain remainder
+   L3   the transmitter takes a programmed frame length for the      the error must show before any launch, and
+        frame-too-short check and catches short frames at run time   a measured length needs a frame first
+        as cuts
+   L4   ``ACK <= 50``                                                the sample is registered before the
+                                                                     earliest decision edge (fabric, ``ta+52``)
+   L5   receiver's level changes at ``b = t0 + RX_OFFSET``, the      the hold then covers its frame's delivery
+        edge at which the element's output frame begins              window and every valid sample
+   L6   default ``ACK`` 32 and 37: the sample 28 edges into the      the largest margin against frame-start
+        receiver's hold                                              skew between the two ends
+   ==== ============================================================ ============================================
