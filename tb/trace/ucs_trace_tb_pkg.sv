@@ -728,11 +728,44 @@ package ucs_trace_tb_pkg;
       tap.emu_on = 1'b0;
     endtask
 
+    // Capture of every run length from 1 up while the memory lasts: the readout holds exactly
+    // one vector per clock from the start to the stop
+    task capture_every_length();
+      bit [95:0] words[$];
+      int entries = 0;
+      int start_edge;
+      int stop_edge;
+      int clocks;
+      clear_all_status();
+      cap_config(UCS_TRC_KIND_IMMEDIATE, 1'b0, 0, 0);
+      tap.push_run(ucs_trace_rand_vec(), 2);
+      for (int len = 1; len <= 64; len++) begin
+        int parts = int'((longint'(len) + run_max - 1) / run_max);
+        if (entries + parts > cap_depth - 4) break;
+        tap.push_run(ucs_trace_rand_vec(), len);
+        entries += parts;
+      end
+      command(1 << UCS_TRC_CMD_CAP_START);
+      start_edge = int'($time / 10);
+      wait_tap_drained();
+      command(1 << UCS_TRC_CMD_CAP_STOP);
+      stop_edge = int'($time / 10);
+      capture_run(words);
+      clocks = stop_edge - start_edge;
+      metric("capture_clocks", clocks);
+      metric("capture_vectors", int'(stream_length(words)));
+      if (stream_length(words) != longint'(clocks))
+        fail($sformatf(
+             "capture of %0d clocks holds %0d vectors", stop_edge - start_edge, stream_length(words)
+             ));
+    endtask
+
     // Every run length from 1 up, looped, at one vector per clock
     task test_replay_runs();
       bit [95:0] words[$];
       int longest = (run_max < 48) ? int'(run_max) : 48;
       int count = (rpl_depth < longest) ? rpl_depth : longest;
+      capture_every_length();
       words.delete();
       for (int k = 0; k < count; k++) begin
         bit [37:0] inputs = 38'({$urandom(), $urandom()});
@@ -745,6 +778,7 @@ package ucs_trace_tb_pkg;
       replay_run(count, 2, 1'b0, 1'b1, 1);
       // short and one-vector runs mixed
       matching_entries(words, (rpl_depth < 64) ? rpl_depth : 64, 3);
+      foreach (words[k]) if (k % 4 < 2) words[k][95:74] = '0;
       load_replay(words);
       replay_run(words.size(), 3, 1'b0, 1'b1, 1);
       tap.emu_on = 1'b0;
@@ -764,13 +798,17 @@ package ucs_trace_tb_pkg;
         replay_run(16, 1, 1'b0, 1'b1, d);
         tap.emu_delay = (d == 0) ? 1 : d - 1;
         if (d % 4 == 0) begin
-          // every vector mismatches: a clear of CMP_MISMATCH meets a mismatch at its edge
+          replay_run(16, 1, 1'b0, 1'b1, d);
+          // a bit flipped in every vector: a clear of CMP_MISMATCH meets a mismatch at its edge
+          tap.emu_delay = d;
+          tap.emu_flip_percent = 100;
           clear_all_status();
           rpl_config(16, 2, 1'b0, 1'b1, d);
           command(1 << UCS_TRC_CMD_RPL_START);
-          idle(12);
+          idle(10 + d);
           wr(UCS_TRC_STATUS, 1 << UCS_TRC_ST_MISMATCH);
           wait_status(UCS_TRC_ST_RPL_DONE, "RPL_DONE");
+          tap.emu_flip_percent = 0;
         end
       end
       rd(UCS_TRC_CMP_FIRST_IDX, value);
@@ -1205,7 +1243,11 @@ package ucs_trace_tb_pkg;
         "reset_mid": test_reset_mid();
         "rand_init": test_rand_init();
         "text_replay": test_text_replay();
-        "random": test_random(600);
+        "random": begin
+          int operations;
+          if (!$value$plusargs("ops=%d", operations)) operations = 600;
+          test_random(operations);
+        end
         default: fail("unknown test name");
       endcase
     endtask
