@@ -522,7 +522,7 @@ The state is the content of the registers after edge ``t - 1``; ``data`` is what
    fail      = cut or (decide and not ackv)
    drop      = fail and limited and rem == 0
    retry     = fail and not drop
-   slot      = st == RETRY or (st == IDLE and settle == 0) or retry
+   slot      = st == RETRY or (st == IDLE and settle == 0) or (cut and not drop)
    tail      = act and idx < 56 and not cut
    launch    = launch_pt and O.valid and S.valid and slot and not tail
 

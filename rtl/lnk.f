@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/ucs_lib_crc8.v
+rtl/ucs_lnk_tx_cfg.v
+rtl/ucs_lnk_tx.v
