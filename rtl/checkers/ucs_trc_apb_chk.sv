@@ -17,11 +17,19 @@ module ucs_trc_apb_chk (
 );
   `include "ucs_trace_defs.vh"
 
+  // History checks pause after a reset pulse that no edge sampled.
+  logic trc_apb_chk_history_ok;
+  ucs_chk_pulse_guard u_apb_pulse_guard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chk_history_ok(trc_apb_chk_history_ok)
+  );
+
   default clocking trc_apb_chk_cb @(posedge clk);
   endclocking
   // Assertions sample the asynchronous reset at the clock only to switch themselves off.
   // verilator lint_off SYNCASYNCNET
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !trc_apb_chk_history_ok);
   // verilator lint_on SYNCASYNCNET
 
   a_ready_in_access :

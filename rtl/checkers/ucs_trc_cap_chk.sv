@@ -27,11 +27,19 @@ module ucs_trc_cap_chk #(
 );
   `include "ucs_trace_defs.vh"
 
+  // History checks pause after a reset pulse that no edge sampled.
+  logic trc_cap_chk_history_ok;
+  ucs_chk_pulse_guard u_cap_pulse_guard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chk_history_ok(trc_cap_chk_history_ok)
+  );
+
   default clocking trc_cap_chk_cb @(posedge clk);
   endclocking
   // Assertions sample the asynchronous reset at the clock only to switch themselves off.
   // verilator lint_off SYNCASYNCNET
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !trc_cap_chk_history_ok);
   // verilator lint_on SYNCASYNCNET
 
   localparam int CAP_DEPTH = 1 << CAP_AW;

@@ -13,11 +13,19 @@ module ucs_trc_cmp_chk (
     input logic [31:0] cmp_first_idx_q
 );
 
+  // History checks pause after a reset pulse that no edge sampled.
+  logic trc_cmp_chk_history_ok;
+  ucs_chk_pulse_guard u_cmp_pulse_guard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chk_history_ok(trc_cmp_chk_history_ok)
+  );
+
   default clocking trc_cmp_chk_cb @(posedge clk);
   endclocking
   // Assertions sample the asynchronous reset at the clock only to switch themselves off.
   // verilator lint_off SYNCASYNCNET
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !trc_cmp_chk_history_ok);
   // verilator lint_on SYNCASYNCNET
   a_mismatch_is_compared :
   assert property (cmp_mism_s2 |-> cmp_check_s2)

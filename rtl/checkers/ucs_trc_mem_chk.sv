@@ -15,11 +15,19 @@ module ucs_trc_mem_chk (
     input logic        irq
 );
 
+  // History checks pause after a reset pulse that no edge sampled.
+  logic trc_mem_chk_history_ok;
+  ucs_chk_pulse_guard u_mem_pulse_guard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chk_history_ok(trc_mem_chk_history_ok)
+  );
+
   default clocking trc_mem_chk_cb @(posedge clk);
   endclocking
   // Assertions sample the asynchronous reset at the clock only to switch themselves off.
   // verilator lint_off SYNCASYNCNET
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !trc_mem_chk_history_ok);
   // verilator lint_on SYNCASYNCNET
   a_capture_port_one_source :
   assert property (!(cap_wr_vld_q && apb_cap_mem_en))
