@@ -564,25 +564,46 @@ outputs 0, ``data = 0x00``) and empties the settings pipeline.
 ================
 
 ``rtl/checkers/ucs_lnk_bind.sv`` binds ``ucs_lnk_tx_chk`` into every ``ucs_lnk_tx``;
-``rtl/checkers/lnk_checkers.f`` lists them. The checker watches the pins only and asserts,
-with concurrent SVA and a small shadow of the link:
+``rtl/checkers/lnk_checkers.f`` lists them. The checker reads the pins only. It keeps its
+own three-edge settings delay, the frame position, a shadow of the cell on the link with its
+own bit-serial CRC, and the held cell's first bytes, and asserts:
 
-* the link is 0x00 except on the 57 bytes of a cell that starts with ``lnk_tx_launch``: the
-  routing byte with bit 0 set and formed for the cell's deployment from the tag's fields and
-  the destination, two 0x00 pads, the tag with bit 0 set and bits 7:6 clear, and a CRC byte
-  equal to the checker's own CRC over bytes 3 .. 55; a cell ends early only at a cut;
-* a launch is ``LAUNCH`` edges after a frame start with no other frame start in between,
-  with valid settings (``lnk_tx_cfg_err`` low at ``ta - 1``) and the offer valid at
-  ``ta - 2``;
-* exactly one result per launch, at ``ta + DEC + 1`` or one edge after its cut; results are
-  one-hot; ``lnk_tx_cut`` only with retry or dropped; a cut only at a frame start in
-  ``[ta, ta + 55 - D]``; a delivered result only if ``ack_to_input(ta + ACK) = 1``;
-* ``lnk_tx_rd_en`` and ``lnk_tx_rd_idx`` follow the schedule of section 6.4, index 0 while
-  idle;
-* the user holds its cell: ``cell_valid`` high at every offer edge of a retried cell, and a
-  relaunched cell is byte for byte the cell first launched (routing byte, tag, header,
-  payload, CRC);
-* a retry goes out at the next load edge with a valid offer and valid settings.
+.. table:: Checker assertions
+
+   ======================== ==================================================================
+   assertion                what
+   ======================== ==================================================================
+   ``a_launch_point``       a routing byte is ``max(LAUNCH, 1)`` edges after the last frame
+                            start, ``LAUNCH`` from ``settings(t0-3)``
+   ``a_launch_settings``,   the settings of the load edge are valid (its own check of section
+   ``a_launch_offer``       6.2) and ``cell_valid`` was high at the offer edge
+   ``a_launch_route``,      the routing byte is the one of section 4 for the offer and the
+   ``a_launch_active_bit``  deployment; its bit 0 is set
+   ``a_launch_over_tail``   no launch while the previous cell still has bytes to send
+   ``a_launch_settled``     a new cell loads at least three edges after the previous cell's
+                            delivered or dropped result
+   ``a_launch_request``     byte 0 is requested with the routing byte
+   ``a_pad``, ``a_tag``,    the cell's bytes 1 .. 56: pads 0x00, the tag of the offer, byte
+   ``a_data``, ``a_crc``    ``4 + k`` equal to ``cell_data`` two edges earlier, the CRC byte
+                            equal to the checker's CRC over the bytes seen
+   ``a_rd_schedule``        requests at ``ta + k`` with index ``k`` for ``k <= 51`` only
+   ``a_idle_link``          0x00, no request and index 0 outside a cell, and after a cut
+   ``a_resent_unchanged``,  a relaunched cell repeats every byte of its first launch (the
+   ``a_resent_route``       routing byte unless the deployment changed)
+   ``a_result_one``,        exactly one result at ``ta + DEC + 1`` or one edge after a cut
+   ``a_result_none``,       (a frame start in ``[ta, ta + 55 - D]``), none elsewhere; one-hot;
+   ``a_results_one_hot``,   ``lnk_tx_cut`` exactly for cuts and only beside a failure
+   ``a_result_cut``,
+   ``a_cut_with_failure``
+   ``a_result_ack``         delivered exactly when not cut and ``ack_to_input(ta + ACK) = 1``
+   ``a_result_limit``       dropped exactly at the failure after ``N`` retries, ``N`` the limit
+                            at the cell's first launch
+   ``a_retry_next_frame``   a retried cell is launched at the next load edge with a valid
+                            offer, valid settings and no earlier bytes to send
+   ``a_cfg_err``            ``lnk_tx_cfg_err(t)`` is ``settings(t-3)`` invalid (0 if absent)
+   ``a_user_hold``          the user: from the first launch to the delivered or dropped result,
+                            ``cell_valid`` high and the fields unchanged
+   ======================== ==================================================================
 
 8. Checks
 =========
