@@ -355,7 +355,11 @@ Reset
 
 The two resets must be asserted together: their low intervals overlap. No number of
 clock cycles is needed for the overlap, since both sides clear asynchronously; a block
-that uses the FIFO states its own minimum. The two releases may come in any order, each
+that uses the FIFO states its own minimum. When one reset falls before the other, the side
+still running is undefined from the first fall until its own reset falls: its flags,
+``rd_data`` and the words it writes or reads may be anything, as for a reset of one side
+alone (below), and nothing of that gap survives the second reset. The two releases may
+come in any order, each
 synchronous to its own clock. A side released first works normally: a writer fills the
 FIFO up to ``DEPTH`` words while the reader is still in reset, a reader sees it empty while
 the writer is in reset. The synchronizer of a side in reset holds 0 and captures the other
