@@ -427,12 +427,15 @@ A write to ``CTRL`` sets every ``RW`` field to the written value, whatever the c
 10. Reset
 =========
 
-``rst_n`` is asserted asynchronously and released synchronously by the integrator, low at
-one clock edge at least. Low, it clears all state asynchronously: outputs 0, the timer
-idle with ``ENABLE`` 0, every register at its reset value, the delay lines empty, no frame or measurement in
+``rst_n`` is asserted asynchronously and released synchronously by the integrator. Low,
+it clears all state asynchronously: outputs 0, the timer idle with ``ENABLE`` 0, every
+register at its reset value, the delay lines empty, no frame or measurement in
 flight. After reset nothing is emitted until software sets ``ENABLE`` or ``SINGLE``. A
 frame in progress when ``rst_n`` falls is neither completed nor measured: its pulses
 still in the delay lines are dropped and its results are never committed.
+The clear takes effect as soon as ``rst_n`` falls, also between edges: a pulse that falls
+and rises between edges ``t-1`` and ``t`` leaves the block in the reset state for edge
+``t``, which then samples its inputs (APB and links) as the first edge after a reset does.
 
 11. Microarchitecture
 =====================
