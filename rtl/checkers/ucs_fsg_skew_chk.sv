@@ -27,6 +27,15 @@ module ucs_fsg_skew_chk #(
   logic [ 5:0] skw_chk_edges;
   localparam logic [5:0] SKW_CHK_LINKS = 6'(NUM_LINKS);
 
+  // Edges since reset, saturating, cleared asynchronously also by a pulse between edges:
+  // the edge after a reset checks nothing that spans it, and the commit check looks seven
+  // edges back, so it waits until that history is all from after the reset.
+  logic [2:0] skw_chk_age_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) skw_chk_age_q <= '0;
+    else if (skw_chk_age_q != 3'd7) skw_chk_age_q <= skw_chk_age_q + 3'd1;
+  end
+
   // Plain loops over the snapshot, independent of the unit's tree.
   always_comb begin
     skw_chk_min = 16'hFFFF;
@@ -51,7 +60,7 @@ module ucs_fsg_skew_chk #(
   endclocking
   // Assertions sample the asynchronous reset at the clock only to switch themselves off.
   // verilator lint_off SYNCASYNCNET
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || skw_chk_age_q == '0);
   // verilator lint_on SYNCASYNCNET
 
   a_skw_commit_after_end :
@@ -59,7 +68,9 @@ module ucs_fsg_skew_chk #(
   else $error("frame end not committed %0d cycles later", FSG_COMMIT_LATENCY - 1);
 
   a_skw_commit_needs_end :
-  assert property (skw_commit_q |-> $past(tmr_meas_end_q, FSG_COMMIT_LATENCY - 1))
+  assert property (skw_chk_age_q == 3'd7 && skw_commit_q |-> $past(
+      tmr_meas_end_q, FSG_COMMIT_LATENCY - 1
+  ))
   else $error("commit without a frame end %0d cycles earlier", FSG_COMMIT_LATENCY - 1);
 
   // The pipeline holds one frame at a time: frame ends are at least a minimum frame apart.

@@ -27,8 +27,9 @@ module ucs_fsg_timer_chk #(
 
   logic tmr_chk_fs;
   logic tmr_chk_last;
-  // Edges since reset, saturating: the pipeline comparisons look four edges back, and a
-  // reset shorter than that leaves pre-reset values in their history.
+  // Edges since reset, saturating, cleared asynchronously also by a pulse between edges:
+  // the edge after a reset checks nothing that spans it, and the pipeline comparisons look
+  // four edges back, so they wait until that history is all from after the reset.
   logic [2:0] tmr_chk_age_q;
   logic tmr_chk_settled;
   logic [4*NUM_OUTPUTS+FSG_LEN_W+FSG_HOLD_W+FSG_CUT_W+1:0] tmr_chk_settings;
@@ -49,7 +50,7 @@ module ucs_fsg_timer_chk #(
   endclocking
   // Assertions sample the asynchronous reset at the clock only to switch themselves off.
   // verilator lint_off SYNCASYNCNET
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || tmr_chk_age_q == '0);
   // verilator lint_on SYNCASYNCNET
 
   a_tmr_pos_inside :
