@@ -28,12 +28,12 @@ everything below follows from their pin tables.
 ::
 
     cell source       +--------------- ucs_lnk_tx ----------------+
-   (queue RAM or  --->| offer reg -> routing byte, tag            |  data_out   +-----------+  data   +----------+
-    generator)   <----| byte requests (index, fixed latency)      |------------>| element   |-------->| receiver |
-                 ---->| byte reg -> pads, header, payload, CRC-8  |             | or fabric |         | (later)  |
-                      | frame position, launch, cut detection     |<------------|           |<--------|          |
-   frame_start ------>| ack sample, delivered / retry / drop      | ack_to_input+-----------+ ack_from+----------+
-   settings --------->| settings pipeline and check -> cfg_err    |                           _output
+   (queue RAM or  --->| offer reg -> routing byte, tag            |  data_out    +-----------+  data_out  +----------+
+    generator)   <----| byte requests (index, fixed latency)      |------------->| element   |----------->| receiver |
+                 ---->| byte reg -> pads, header, payload, CRC-8  |              | or fabric |            |          |
+                      | frame position, launch, cut detection     | ack_to_input |           | ack_from_  |          |
+   frame_start ------>| ack sample, delivered / retry / drop      |<-------------|           |<-----------|          |
+   settings --------->| settings pipeline and check -> cfg_err    |              +-----------+  output    +----------+
                       +--------------------------------------------+
 
 Two deployments are supported, each with its own figures:
@@ -298,10 +298,11 @@ before the cell's last byte: ``t0' + D < ta + 56``, that is a frame start at an 
 * The transmitter drives 0x00 from the next edge on (or, with ``LAUNCH = 1``, the next
   cell's routing byte, which belongs to the new frame), stops its byte requests, and
   reports the cell as not delivered: it is retried, or dropped at its retry limit.
-* The element ends the frame at ``te = t0' + D``. A frame start at ``ta + 1`` or
-  ``ta + 2`` of the element cuts its decision window: nothing is granted and every
-  acknowledgement stays 0. A later cut delivers the bytes up to ``te``; the receiver's frame
-  ends before the CRC byte, and it drops the cell as truncated.
+* The element ends the frame at ``te = t0' + D``. A frame end at ``te = ta + 1`` or
+  ``ta + 2`` (4x4 element only: in the fabric ``te >= ta + 5``) cuts the element's decision
+  window: nothing is granted and every acknowledgement stays 0. A later cut delivers the
+  bytes up to ``te``; the receiver's frame ends before the CRC byte, and it drops the cell
+  as truncated.
 * Nothing leaks into the next frame: the cut cell's bytes stop at ``te`` or earlier, and
   the new frame's first non-zero byte is its own routing byte.
 
@@ -313,7 +314,7 @@ simply starts a new frame, and the cell is launched in that frame instead.
 5.4 Receiver framing
 --------------------
 
-For the fabric-link receiver (built later, from this section): the receiver takes its frame
+The fabric-link receiver follows these rules. It takes its frame
 ``[b, b')`` from ``frame_start`` and ``RX_OFFSET``. A cell is the first byte with bit 0 set
 inside the delivery window ``[b+3, b')``, followed by 53 bytes (header, payload, CRC). A
 frame that ends before the CRC byte truncates the cell (dropped, counted); a CRC mismatch
@@ -453,8 +454,8 @@ The user returns it at ``cell_data(ta + k + 2)``; the transmitter puts it on the
 ``ta + k + 4``. The request is a pure schedule (no handshake): the latency of 2 lets a RAM
 user register its read data once (address from ``lnk_tx_rd_idx`` into the RAM at edge
 ``ta + k``, data registered at ``ta + k + 1``, shown at ``ta + k + 2``); a prefetching
-user may ignore the index and stream its bytes at the same edges. A cut stops the
-requests at the cut edge.
+user may ignore the index and stream its bytes at the same edges. After a cut edge no
+further byte is requested, and bytes returned for requests up to the cut are ignored.
 
 ::
 
@@ -488,9 +489,10 @@ For a cell launched with routing byte at ``ta``:
   ``lnk_tx_retry`` or ``lnk_tx_dropped`` when it was cut. For an uncut cell that is
   ``ta + 56`` (4x4 element: the edge of its CRC byte) or ``ta + 53`` (fabric).
 
-A retried cell is launched again at the next load edge at which the offer is valid and the
-settings are valid: in the next frame, and for a cut with ``LAUNCH = 1`` in the frame that
-the cutting frame start begins. A cell is launched at most ``N + 1`` times.
+A retried cell is launched again at the next load edge at which the offer and the settings
+are valid: after a negative sample in the next frame, after a cut in the frame that the
+cutting frame start begins (with ``LAUNCH = 1`` at that very edge). A cell is launched at
+most ``N + 1`` times.
 
 6.6 Throughput
 --------------
@@ -543,13 +545,14 @@ The state is the content of the registers after edge ``t - 1``; ``data`` is what
 
    # link byte
    if launch:                  data' = RB(O, S.deploy); act' = 1; idx' = 0
-                               tag' = TAG(O); crc' = 0xFF; ackv' = 0
+                               tag' = TAG(O); ackv' = 0
    elif cut or not act or idx == 56:
                                data' = 0x00; act' = 0
    else:                       idx' = idx + 1
                                data' = 0x00 for idx' in {1, 2}; tag for 3; B for 4..55;
                                        crc for 56
-                               crc' = step(crc, tag for idx' = 3, B for 4..55)
+                               crc' = step(0xFF, tag)  for idx' = 3
+                                      step(crc, B)     for idx' in 4..55
    if act and st == PEND and idx == ackp and not launch:  ackv' = A
 
    rd_en' = act' and idx' <= 51;  rd_idx' = idx' if rd_en' else 0
