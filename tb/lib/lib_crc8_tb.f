@@ -1,0 +1,1 @@
+tb/lib/ucs_lib_crc8_tb.sv

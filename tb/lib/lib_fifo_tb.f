@@ -1,0 +1,1 @@
+tb/lib/ucs_lib_fifo_tb.sv

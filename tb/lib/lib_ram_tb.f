@@ -1,0 +1,1 @@
+tb/lib/ucs_lib_ram_sp_tb.sv
