@@ -446,7 +446,9 @@ the fields do not change, and every request of index ``k`` returns the same byte
 cell is therefore resent unchanged without the transmitter storing it. After the result the
 user may offer the next cell; the transmitter launches it only from an offer edge after the
 result's edge (``o >= d + 2`` for a result pulse at ``d + 1``), so an offer changed by a
-flop that samples the result is always seen.
+flop that samples the result is always seen. A cell being retried is not replaced by another:
+a high-priority cell that arrives meanwhile waits until the retried one is delivered or
+dropped, and a user that must bound that wait sets a retry limit.
 
 The transmitter requests header and payload byte ``k`` (cell byte ``4 + k``) at edge
 ``ta + k``, ``k = 0 .. 51``: ``lnk_tx_rd_en(ta+k) = 1`` and ``lnk_tx_rd_idx(ta+k) = k``.
