@@ -247,11 +247,12 @@ module ucs_lnk_tx (
     lnk_tx_route_byte[UCS_LNK_RB_ACTIVE_BIT] = 1'b1;
     lnk_tx_route_byte[UCS_LNK_RB_FRONT_PRIO_BIT] = lnk_tx_prio_s1;
     if (lnk_tx_deploy_s3 == UCS_LNK_DEP_FABRIC) begin
-      lnk_tx_route_byte[UCS_LNK_RB_FRONT_ROUTE_LSB+:2] = lnk_tx_dest_s1[3:2];
+      lnk_tx_route_byte[UCS_LNK_RB_FRONT_ROUTE_LSB+:UCS_PORT_W] =
+          lnk_tx_dest_s1[UCS_LNK_PORT_W-1:UCS_PORT_W];
       lnk_tx_route_byte[UCS_LNK_RB_BACK_PRIO_BIT] = lnk_tx_prio_s1;
-      lnk_tx_route_byte[UCS_LNK_RB_BACK_ROUTE_LSB+:2] = lnk_tx_dest_s1[1:0];
+      lnk_tx_route_byte[UCS_LNK_RB_BACK_ROUTE_LSB+:UCS_PORT_W] = lnk_tx_dest_s1[UCS_PORT_W-1:0];
     end else begin
-      lnk_tx_route_byte[UCS_LNK_RB_FRONT_ROUTE_LSB+:2] = lnk_tx_dest_s1[1:0];
+      lnk_tx_route_byte[UCS_LNK_RB_FRONT_ROUTE_LSB+:UCS_PORT_W] = lnk_tx_dest_s1[UCS_PORT_W-1:0];
     end
   end
 
