@@ -849,6 +849,39 @@ package ucs_trace_tb_pkg;
       tap.emu_on = 1'b0;
     endtask
 
+    // The comparator's tail: once a run is no longer busy, nothing counts, also when a larger
+    // alignment delay is written right after it (the run's vectors may still sit in the delay
+    // line); mismatching and matching runs, several delays
+    task test_compare_tail();
+      bit [95:0] words[$];
+      bit [31:0] value;
+      int later[3] = '{15, 12, 8};
+      matching_entries(words, 1, 1);
+      words[0][95:74] = 22'((run_max < 8) ? run_max - 1 : 7);
+      load_replay(words);
+      tap.emu_on = 1'b1;
+      tap.emu_delay = 1;
+      foreach (later[n]) begin
+        for (int flip = 0; flip < 2; flip++) begin
+          tap.emu_flip_percent = flip * 100;
+          wr(UCS_TRC_CMP_VECTORS, 0);
+          wr(UCS_TRC_CMP_MISMATCHES, 0);
+          clear_all_status();
+          rpl_config(1, 2, 1'b0, 1'b1, 1);
+          command(1 << UCS_TRC_CMD_RPL_START);
+          wait_status(UCS_TRC_ST_RPL_DONE, "RPL_DONE");
+          wr(UCS_TRC_CMP_DELAY, later[n]);
+          wr(UCS_TRC_STATUS, 1 << UCS_TRC_ST_MISMATCH);
+          idle(20);
+          rd(UCS_TRC_CMP_VECTORS, value);
+          rd(UCS_TRC_CMP_MISMATCHES, value);
+          rd(UCS_TRC_STATUS, value);
+        end
+      end
+      tap.emu_flip_percent = 0;
+      tap.emu_on = 1'b0;
+    endtask
+
     task test_mem_access();
       bit [95:0] words[$];
       bit [31:0] value;
@@ -1201,6 +1234,7 @@ package ucs_trace_tb_pkg;
             model.cov_record_reload == 0 || model.cov_skip == 0 ||
             model.cov_clear_collision == 0 || model.cov_record_at_clear == 0)
           return "a compare case is missing";
+        "compare_tail": if (model.cov_compared == 0) return "nothing compared";
         "mem_access":
         if (model.cov_mem_wait_cap == 0 || model.cov_mem_wait_rpl < 2 || model.cov_mem_read_idle == 0)
           return "no refused memory access, or no idle read";
@@ -1237,6 +1271,7 @@ package ucs_trace_tb_pkg;
         "replay_loops": test_replay_loops();
         "replay_runs": test_replay_runs();
         "compare": test_compare();
+        "compare_tail": test_compare_tail();
         "mem_access": test_mem_access();
         "misuse": test_misuse();
         "loop_capture": test_loop_capture();
