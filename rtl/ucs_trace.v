@@ -224,6 +224,7 @@ module ucs_trace #(
       .rpl_valid_q        (rpl_valid_q),
       .rpl_exp_q          (rpl_exp_q),
       .rpl_start_s1       (rpl_start_s1),
+      .rpl_busy           (rpl_busy),
       .tap_vec_s1         (tap_vec_s1),
       .cfg_cmp_en         (cfg_cmp_en),
       .cfg_cmp_delay      (cfg_cmp_delay),

@@ -7,6 +7,7 @@ module ucs_trc_cmp (
     input  wire        rpl_valid_q,
     input  wire [35:0] rpl_exp_q,
     input  wire        rpl_start_s1,
+    input  wire        rpl_busy,
     // Only the output bits are compared; the input bits belong to the capture.
     // verilator lint_off UNUSEDSIGNAL
     input  wire [73:0] tap_vec_s1,
@@ -50,13 +51,20 @@ module ucs_trc_cmp (
   integer                  stage;
 
   // Line stage k holds, in cycle t, the expected outputs of the vector driven at edge t-k.
+  // Stages beyond the delay still hold vectors when the run's drain ends; the line empties
+  // once the replay is no longer busy, so a delay written after a run, or a larger delay in
+  // the next run, never selects a vector of a finished run.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmp_line_vld_q <= {CMP_LINE_N{1'b0}};
       cmp_vld_s1     <= 1'b0;
     end else begin
-      cmp_line_vld_q <= {cmp_line_vld_q[CMP_LINE_N-2:0], rpl_valid_q};
-      cmp_vld_s1     <= cmp_line_vld_q[cfg_cmp_delay];
+      if (rpl_busy) begin
+        cmp_line_vld_q <= {cmp_line_vld_q[CMP_LINE_N-2:0], rpl_valid_q};
+      end else begin
+        cmp_line_vld_q <= {CMP_LINE_N{1'b0}};
+      end
+      cmp_vld_s1 <= cmp_line_vld_q[cfg_cmp_delay];
     end
   end
 

@@ -49,6 +49,7 @@ bind ucs_trc_rpl ucs_trc_rpl_chk #(
 bind ucs_trc_cmp ucs_trc_cmp_chk u_cmp_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .rpl_busy          (rpl_busy),
     .cmp_check_s2      (cmp_check_s2),
     .cmp_mism_s2       (cmp_mism_s2),
     .cmp_record        (cmp_record),

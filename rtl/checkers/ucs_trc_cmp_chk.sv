@@ -3,6 +3,7 @@
 module ucs_trc_cmp_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        rpl_busy,
     input logic        cmp_check_s2,
     input logic        cmp_mism_s2,
     input logic        cmp_record,
@@ -27,6 +28,11 @@ module ucs_trc_cmp_chk (
   // verilator lint_off SYNCASYNCNET
   default disable iff (!rst_n || !trc_cmp_chk_history_ok);
   // verilator lint_on SYNCASYNCNET
+  // A vector is counted only inside its run's busy window, never after it.
+  a_count_in_run :
+  assert property (cmp_check_s2 |-> rpl_busy)
+  else $error("compare: vector counted while the replay is not busy");
+
   a_mismatch_is_compared :
   assert property (cmp_mism_s2 |-> cmp_check_s2)
   else $error("compare: mismatch on a vector not compared");
