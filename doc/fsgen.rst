@@ -507,4 +507,4 @@ within ``NUM_LINKS``), and the common APB3 protocol checker on the slave port.
   at the default parameters and at the extremes of ``NUM_OUTPUTS`` and ``NUM_LINKS``.
 * Every frame measured: ``MEAS_COUNT`` equals ``FRAME_COUNT`` once the timer is idle and
   8 cycles have passed, and one commit per frame.
-* 500 MHz on ASAP7 at the slow corner in synthesis (``flow/run_synth.sh``).
+* 500 MHz on ASAP7 at the slow corner in synthesis (``make synth-fsgen``).
