@@ -495,16 +495,19 @@ stable for a whole frame, so the per-link compares read them directly.
    ===================== =====================================================================
 
 Bound checkers (simulation only): ``ucs_fsg_timer_chk`` (position below the length, frame
-length never below 57, back-to-back spacing, idle and busy transitions, counter steps by 0
-or 1), ``ucs_fsg_skew_chk`` (a commit exactly 8 cycles after every frame end and at no
-other time, earliest not above latest, earliest not above any arrived offset, counts
-within ``NUM_LINKS``), and the common APB3 protocol checker on the slave port.
+length never below 57, start, back-to-back and stop transitions, settings stable inside a
+frame, measurement strobes and position three cycles behind the timer, frame counter steps
+by 0 or 1 and saturates), ``ucs_fsg_skew_chk`` (a commit for edge ``E + 8`` after every
+frame end and at no other time, frame ends at least 57 cycles apart, the snapshot stable
+between them, earliest, latest, skew, counts and skew threshold equal to the checker's own
+reduction of the snapshot), and the common APB3 protocol checker on the slave port. None
+of them checks across a reset.
 
 12. Verification targets
 ========================
 
 * Every output pin and every register read equals the reference model, zero mismatches,
   at the default parameters and at the extremes of ``NUM_OUTPUTS`` and ``NUM_LINKS``.
-* Every frame measured: ``MEAS_COUNT`` equals ``FRAME_COUNT`` once the timer is idle and
-  8 cycles have passed, and one commit per frame.
+* Every frame measured: one commit per frame, and ``MEAS_COUNT`` equals ``FRAME_COUNT``
+  once the last frame's results are committed (edge ``E + 8`` of the last frame).
 * 500 MHz on ASAP7 at the slow corner in synthesis (``make synth-fsgen``).
