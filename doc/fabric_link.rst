@@ -329,8 +329,10 @@ acknowledgement for frame ``n`` is the level over ``[b(n), b(n+1))``, decided be
 --------
 
 Every output is driven straight from a flop. Every input goes into a flop, except
-``frame_start``, which also selects, through one level of logic, what the link register
-loads at a frame start (a cut or, with ``LAUNCH = 1``, a launch must act at that very edge).
+``frame_start``, which also enters the next-value logic of the link register, the requests,
+the results and the slot directly: a cut or, with ``LAUNCH = 1``, a launch must act at that
+very edge. That path is a few gate levels (cut, launch condition, byte select); the user
+drives ``frame_start`` from a flop.
 
 .. table:: ``ucs_lnk_tx`` pins
 
