@@ -1,5 +1,8 @@
 // AMBA APB3 protocol checker, bound to the slave port of every companion block: the
 // master's phase sequence and stability (driven by the bench) and the slave's responses.
+// Shared by several checker lists, so one simulation may read this file more than once.
+`ifndef UCS_APB_CHK_SV
+`define UCS_APB_CHK_SV
 module ucs_apb_chk #(
     parameter int ADDR_W = 12,
     parameter int DATA_W = 32
@@ -53,3 +56,4 @@ module ucs_apb_chk #(
   c_write :
   cover property (@(posedge pclk) disable iff (!presetn) apb_done && pwrite);
 endmodule
+`endif

@@ -1,6 +1,9 @@
 // Reset-pulse guard of the unit checkers. A reset pulse that falls and rises between two clock
 // edges resets the unit although no edge samples rst_n low, so checker history taken before it
 // no longer describes the unit: history checks pause from that edge for HISTORY_DEPTH edges.
+// Shared by several checker lists, so one simulation may read this file more than once.
+`ifndef UCS_CHK_PULSE_GUARD_SV
+`define UCS_CHK_PULSE_GUARD_SV
 module ucs_chk_pulse_guard #(
     parameter int HISTORY_DEPTH = 3
 ) (
@@ -38,3 +41,4 @@ module ucs_chk_pulse_guard #(
 
   assign chk_history_ok = !guard_pulse && (guard_edges_left_q == 0);
 endmodule
+`endif

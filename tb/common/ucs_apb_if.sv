@@ -17,13 +17,13 @@ interface ucs_apb_if (
   int unsigned        last_wait_cycles = 0;
   int unsigned        transfers = 0;
 
-  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+  task automatic transfer(input bit is_write, input logic [11:0] addr, input logic [31:0] wdata,
                           output logic [31:0] rdata, output logic err);
     int unsigned waited = 0;
     @(negedge pclk);
     psel    = 1'b1;
     penable = 1'b0;
-    pwrite  = write;
+    pwrite  = is_write;
     paddr   = addr;
     pwdata  = wdata;
     @(negedge pclk);
