@@ -1160,8 +1160,22 @@ package ucs_trace_tb_pkg;
           if (!value[UCS_TRC_STATE_CAP_BUSY]) read_capture(words);
         end else if (pick < 76) begin
           bit [11:0] addr = 12'($urandom_range(32'h0D0) & 32'hFFC);
+          bit [11:0] results[$] = '{
+              UCS_TRC_STATUS,
+              UCS_TRC_STATE,
+              UCS_TRC_CMP_VECTORS,
+              UCS_TRC_CMP_MISMATCHES,
+              UCS_TRC_CMP_FIRST_IDX,
+              UCS_TRC_CMP_FIRST_EXP0,
+              UCS_TRC_CMP_FIRST_ACT0,
+              UCS_TRC_CAP_START,
+              UCS_TRC_CAP_COUNT,
+              UCS_TRC_CAP_TRIG_IDX
+          };
           if (addr >= UCS_TRC_MEM_DATA0) addr = UCS_TRC_STATUS;
-          rd(addr, value);
+          // half of the time every result register, so that a count that moves is seen
+          if (coin()) foreach (results[k]) rd(results[k], value);
+          else rd(addr, value);
         end else if (pick < 82) begin
           wr(UCS_TRC_STATUS, $urandom());
           wr(UCS_TRC_IRQ_EN, $urandom());
