@@ -42,8 +42,11 @@ module ucs_lib_fifo_tb #(
   wire rd_empty;
   wire [WIDTH-1:0] rd_data;
   // The user qualifies its enables with the flags, combinationally (no reaction lag).
-  wire wr_en = wr_want && !wr_full;
-  wire rd_en = rd_want && !rd_empty;
+  // Raw enables (the overdrive test) leave them unqualified: the cell must ignore a write while
+  // full and a read while empty.
+  bit raw_enables = 1'b0;
+  wire wr_en = wr_want && (raw_enables || !wr_full);
+  wire rd_en = rd_want && (raw_enables || !rd_empty);
 
   ucs_lib_async_fifo #(
       .WIDTH      (WIDTH),
@@ -348,7 +351,7 @@ module ucs_lib_fifo_tb #(
   // Stops both sides' traffic and lets every word out.
   task automatic drain();
     wr_pct = 0;
-    rd_pct = 100;
+    rd_pct = 100;  // the reader takes every word left
     wr_edges_wait(SYNC_STAGES + 3);
     rd_edges_wait(2 * (SYNC_STAGES + 3));
     while (words.size() != 0) rd_edges_wait(1);
@@ -579,6 +582,18 @@ module ucs_lib_fifo_tb #(
     drain();
   endtask
 
+  // Enables driven without regard to the flags: writes while full and reads while empty are
+  // ignored and corrupt nothing (section 3, ports). The bound checker reports them as user
+  // errors, so its assertions are switched off for this test; the model checks every edge.
+  int cov_write_while_full = 0, cov_read_while_empty = 0;
+  always @(posedge wr_clk) if (raw_enables && wr_rst_n && wr_en && wr_full) cov_write_while_full++;
+  always @(posedge rd_clk) if (raw_enables && rd_rst_n && rd_en && rd_empty) cov_read_while_empty++;
+  task automatic test_overdrive(int word_goal);
+    $assertoff(0, dut);
+    raw_enables = 1'b1;
+    test_random(word_goal);
+  endtask
+
   // ---------------------------------------------------------------- main
   initial begin
     static int seed = 1;
@@ -621,6 +636,7 @@ module ucs_lib_fifo_tb #(
       "reset_wr_held": test_reset_held(1'b0);
       "reset_wr_first": test_reset_staggered(1'b1);
       "reset_rd_first": test_reset_staggered(1'b0);
+      "overdrive": test_overdrive(word_goal);
       default: finish_test(1'b0, $sformatf("unknown test '%s'", test_name));
     endcase
     check_covers();
@@ -663,6 +679,12 @@ module ucs_lib_fifo_tb #(
       "reset_wr_held": need("writer held in reset", cov_resets_wr);
       "reset_wr_first": need("writer reset first", cov_resets_wr);
       "reset_rd_first": need("reader reset first", cov_resets_rd);
+      "overdrive": begin
+        need("full", cov_full);
+        need("write while full", cov_write_while_full);
+        need("read while empty", cov_read_while_empty);
+        need("write pointer wrap", cov_wr_wrap);
+      end
       default: ;
     endcase
   endtask
