@@ -72,10 +72,10 @@ memories through an APB3 slave.
    ============== ================ ========= ==============================================
 
 The memories are ``CAP_DEPTH`` and ``RPL_DEPTH`` words of ``74 + REPEAT_W`` bits (96 by
-default). The layout flow maps each onto ASAP7 ``fakeram7_256x32`` macros: three 32-bit
-columns by ``DEPTH / 256`` rows, twelve macros per memory at the default depth, so the
-layout needs depths of at least 256. ``CAP_AW`` and ``RPL_AW`` below are ``log2`` of the
-depths. The comparator's alignment delay is at most ``CMP_DELAY_MAX = 15`` cycles.
+default). The layout flow maps each memory of more than 4,096 bits onto ASAP7
+``fakeram7_256x32`` macros: three 32-bit columns by ``DEPTH / 256`` rows (rounded up), twelve
+macros per memory at the default depth; smaller memories stay flops. ``CAP_AW`` and
+``RPL_AW`` below are ``log2`` of the depths. The comparator's alignment delay is at most ``CMP_DELAY_MAX = 15`` cycles.
 
 2. Pins
 =======
@@ -592,5 +592,5 @@ one-bit flags.
    never over- or underflows
    no latch, loop, undriven or multiply driven net             ``make elab``
    Verilator -Wall, slang, Verible format                      ``make lint``
-   500 MHz on ASAP7 at the slow corner, with the RAM macros    ``flow/run_synth.sh``
+   500 MHz on ASAP7 at the slow corner, with the RAM macros    ``make synth-trace``
    =========================================================== ====================
