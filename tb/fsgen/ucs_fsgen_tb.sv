@@ -1124,9 +1124,15 @@ module ucs_fsgen_tb #(
   // Counter clears and status writes at the edges of their hardware updates
   task automatic test_counters();
     ucs_fsg_frame frame;
+    bit [11:0] minmax_addr;
+    bit [11:0] count_addr;
     pat_mode = PatRandom;
     reg_write(FSG_ADDR_FRAME_LEN, 32'd64);
+    // Each write lands on the edge of a hardware update and is read back before the next
+    // frame's commit, so that no later update hides the order of the two
     for (int rep = 0; rep < 2; rep++) begin
+      minmax_addr = link_addr($urandom_range(0, NUM_LINKS - 1), FSG_LINK_MINMAX);
+      count_addr  = link_addr($urandom_range(0, NUM_LINKS - 1), FSG_LINK_COUNT);
       reg_write(FSG_ADDR_CTRL, ctrl_word(1'b1, 1'b0, 1'b0));
       wait_edges(2);
       // FRAME_COUNT cleared by a write at the edge of its increment, t0+1 of the next frame
@@ -1134,22 +1140,35 @@ module ucs_fsgen_tb #(
       reg_write_at(frame.end_edge() + 1, FSG_ADDR_FRAME_COUNT, 32'h0);
       // Clears and writes at the commit edge E+8 of this frame
       reg_write_at(frame.commit_edge(), FSG_ADDR_MEAS_COUNT, $urandom);
+      reg_peek(FSG_ADDR_FRAME_COUNT);
+      reg_peek(FSG_ADDR_MEAS_COUNT);
       frame = model.frame_at(edges_done);
       reg_write_at(frame.commit_edge(), FSG_ADDR_EDGE_COUNT, $urandom);
+      reg_peek(FSG_ADDR_EDGE_COUNT);
       frame = model.frame_at(edges_done);
-      reg_write_at(frame.commit_edge(), link_addr($urandom_range(0, NUM_LINKS - 1), FSG_LINK_MINMAX
-                   ), $urandom);
+      reg_write_at(frame.commit_edge(), minmax_addr, $urandom);
+      reg_peek(minmax_addr);
       frame = model.frame_at(edges_done);
-      reg_write_at(frame.commit_edge(), link_addr($urandom_range(0, NUM_LINKS - 1), FSG_LINK_COUNT),
-                   $urandom);
+      reg_write_at(frame.commit_edge(), count_addr, $urandom);
+      reg_peek(count_addr);
       frame = model.frame_at(edges_done);
       reg_write_at(frame.commit_edge(), FSG_ADDR_STATUS, 32'h0000_000F);
+      reg_peek(FSG_ADDR_STATUS);
       frame = model.frame_at(edges_done);
       reg_write_at(frame.commit_edge(), FSG_ADDR_LINK_SKEW_ERR, 32'hFFFF_FFFF);
+      reg_peek(FSG_ADDR_LINK_SKEW_ERR);
+      frame = model.frame_at(edges_done);
+      reg_write_at(frame.commit_edge(), FSG_ADDR_LINK_EXPECT_ERR, 32'hFFFF_FFFF);
+      reg_peek(FSG_ADDR_LINK_EXPECT_ERR);
       frame = model.frame_at(edges_done);
       reg_write_at(frame.commit_edge(), FSG_ADDR_CTRL, ctrl_word(1'b1, 1'b0, 1'b1));
+      reg_peek(FSG_ADDR_RES_FRAME);
+      reg_peek(FSG_ADDR_RES_SPAN);
+      reg_peek(FSG_ADDR_MEAS_COUNT);
+      reg_peek(minmax_addr);
       frame = model.frame_at(edges_done);
       reg_write_at(frame.end_edge() + 1, FSG_ADDR_CTRL, ctrl_word(1'b1, 1'b0, 1'b1));
+      reg_peek(FSG_ADDR_FRAME_COUNT);
       read_all();
       reg_write(FSG_ADDR_CTRL, ctrl_word(1'b0, 1'b0, 1'b0));
       wait_quiet();
