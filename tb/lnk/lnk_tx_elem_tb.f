@@ -1,0 +1,4 @@
+-f rtl/element.f
+-f rtl/checkers/checkers.f
+tb/lnk/ucs_lnk_tx_model_pkg.sv
+tb/lnk/ucs_lnk_tx_elem_tb.sv
