@@ -17,7 +17,7 @@ CHECKERS_F := rtl/checkers/checkers.f
 # The released element and fabric's test lists (also the coverage and mutants runs), then
 # every companion block's tests/cases/<block>*.list.
 RELEASED_LISTS := tests/cases/element.list tests/cases/element_fuzz.list tests/cases/fabric.list
-TEST_LISTS := $(RELEASED_LISTS) $(filter-out $(RELEASED_LISTS),$(wildcard tests/cases/*.list))
+TEST_LISTS := $(RELEASED_LISTS) $(filter-out $(RELEASED_LISTS) tests/cases/configs.list,$(wildcard tests/cases/*.list))
 
 # Companion blocks: each tests/cases/<block>.configs names its RTL tops ("top <module> <file
 # list> [NAME=VALUE ...]") and its benches ("bench <name> <top> <RTL list> <bench list>
@@ -136,7 +136,7 @@ test:
 	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) $(TEST_LISTS)
 test-%:
 	@mkdir -p $(RESULTS)
-	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) $(wildcard tests/cases/$**.list)
+	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) $(filter-out tests/cases/configs.list,$(wildcard tests/cases/$**.list))
 
 # ---------------------------------------------------------------- elab
 # Yosys reads the whole design through slang for every top and variant and fails on any
