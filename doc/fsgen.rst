@@ -511,3 +511,46 @@ of them checks across a reset.
 * Every frame measured: one commit per frame, and ``MEAS_COUNT`` equals ``FRAME_COUNT``
   once the last frame's results are committed (edge ``E + 8`` of the last frame).
 * 500 MHz on ASAP7 at the slow corner in synthesis (``make synth-fsgen``).
+
+13. Verification plan
+=====================
+
+The model and the benches were written from this specification by someone other than the
+block's designer; they read the top's pins, never the RTL, for expected values.
+
+.. table:: What is checked, and by which make target
+
+   ========================================================== ======================
+   check                                                      target
+   ========================================================== ======================
+   edge-by-edge model: frame start outputs, ``irq`` and       ``make test-fsgen``
+   ``pready`` at every edge, every APB response, at
+   NUM_OUTPUTS/NUM_LINKS 4/16, 1/1, 8/32 and 2/4
+   every frame measured: after a clear, ``n`` frames give     ``make test-fsgen``
+   ``FRAME_COUNT = MEAS_COUNT = n``; frames generated equal
+   frames measured plus frames dropped by a reset
+   the generator driving a real ``ucs_fabric16``: every       ``make test-fsgen``
+   programmed per-link skew read back, every fabric pin
+   against the element model, also under the test modes
+   deliberate test bugs on copies (model commit latency 9,    ``make test-fsgen``
+   back elements at frame-start delay 5) caught
+   bound checkers: frame timer, skew unit, APB protocol       ``make test-fsgen``
+   500 MHz at the slow corner, synthesis and floorplan        ``make synth-fsgen``
+   ========================================================== ======================
+
+Directed cases: register reset values, field masks, refused frame lengths (0, 1, 56) and
+accepted ones (57, 65,535), every PSLVERR case, write-1-to-clear, clear-by-write and
+``CTRL.CLEAR``, each on the edge of its hardware update; timer start, stop, restart and
+``SINGLE`` around the decision cycle; every test mode, also while stopped, hold lengths 0 to
+255 and at least ``FRAME_LEN``, cut positions in range, at 1 and ``L-1``, at 0, negative and
+beyond; tap changes in and around the decision cycle; one late link, one early link, all
+aligned, links that never arrive, a link active only at the frame-start edge, arrivals at
+offsets 1 and ``L-1``, a link held high, the tolerance boundaries; the longest and shortest
+frames; reset mid-frame, inside the commit pipeline and with pulses in flight; random
+initial state; random sessions on fixed seeds. Each test requires its own cover events (34
+kinds) and fails when one is missing.
+
+Not checked: saturation of the 32-bit counters (2^32 frames are out of reach in simulation;
+the specification has no smaller counter), two status writes closer together than the APB
+allows, ``prdata`` and ``pslverr`` outside a transfer's completion, a reset during an APB
+transfer.

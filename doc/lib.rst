@@ -626,3 +626,20 @@ lint.verilator.top.<cell> lint.slang.top.<cell> elab.top.<cell>``, part of ``mak
 and ``make elab``): Verilator ``-Wall``, slang and Yosys with no latch, loop, undriven or
 multiply driven net. The FIFO is checked there at ``WIDTH = 9``, ``DEPTH = 8``,
 ``SYNC_STAGES = 2``, the synchronizer at ``WIDTH = 4``.
+
+Tests (``make test-lib``, written from this specification by someone other than the cells'
+designer): the FIFO against a cycle model of section 3 and a queue at clock ratios 1:5,
+1:2, 1:1, near 1 and the reverse, with random phase; the latencies of the timing table
+measured directly; full throughput at the minimum depths of the depth table; every reset
+pattern section 3 allows and random initial state; unqualified enables. The synchronizer
+against a shift-register model at 2 and 3 stages; the CRC-8 step on all 65,536 register and
+byte pairs against a bit-serial computation and a polynomial division, chains, and the
+worked values of section 5; the RAM wrapper against a memory model, with its read data
+checked undefined outside the cycle after a read.
+
+Proofs (``make formal``): ``formal/ucs_lib_async_fifo.sby`` with two free clocks, both
+resets asserted together and released in either order, at DEPTH 2 and 4 with 2 and 3
+synchronizer stages: no overflow or underflow, conservative flags, words out in the order
+written, one-bit Gray steps; cover tasks reach full, empty after full and pointer wrap. The
+proofs are safety properties only: a FIFO whose flags stuck at full or empty would pass them
+(the simulation tests catch it).
