@@ -98,6 +98,9 @@ package ucs_lnk_tx_model_pkg;
     logic [7:0] prev_data;
     lnk_settings_t set_hist[3];  // settings(t-1), (t-2), (t-3)
     bit rst_hist[3];  // rst_n(t-1), (t-2), (t-3)
+    // how often the rarer conditions of the cycle model were met (a measure of the stimulus)
+    int n_cut_relaunch = 0, n_cut_drop = 0, n_tail_block = 0, n_settle_block = 0;
+    int n_invalid_block = 0;
     // verilator lint_on UNUSEDSIGNAL
 
     function new();
@@ -154,6 +157,11 @@ package ucs_lnk_tx_model_pkg;
         slot = st == ST_RETRY || (st == ST_IDLE && settle == 0) || (cut && !drop);
         tail = act && idx < CrcIndex && !cut;
         launch = launch_pt && prev_valid && !absent && settings_valid(s) && slot && !tail;
+        if (launch && cut) n_cut_relaunch++;
+        if (cut && drop) n_cut_drop++;
+        if (launch_pt && prev_valid && !absent && settings_valid(s) && slot && tail) n_tail_block++;
+        if (launch_pt && prev_valid && st == ST_IDLE && settle != 0) n_settle_block++;
+        if (launch_pt && prev_valid && !absent && !settings_valid(s)) n_invalid_block++;
 
         // launch point countdown (LAUNCH = 0 counts as 1)
         if (fs) begin

@@ -88,7 +88,7 @@ module ucs_lnk_tx_tb;
   // ---------------------------------------------------------------- knobs
   int seed, edge_budget, cells_wanted, frame_nominal, ack_mode, ack_pct, nack_first, gap_max;
   int cut_pct, reset_pct, run_edges, expect_empty;
-  bit random_frames, random_settings, fixed_example;
+  bit random_frames, random_settings, fixed_example, switch_deploy;
   lnk_settings_t base_set;
 
   // ---------------------------------------------------------------- bench state
@@ -117,6 +117,12 @@ module ucs_lnk_tx_tb;
   longint img_ta;
   longint img_delay;
   logic [7:0] img[CellBytes];
+
+  // independent result check (sections 6.5 and 6.3, not the cycle model)
+  bit ind_active = 0, ind_cut = 0, ind_ack = 0;
+  longint ind_ta, ind_ack_edge, ind_result_edge, ind_delay;
+  int ind_attempt = 0, ind_limit = 0;
+  int results_checked = 0;
 
   // counters
   longint edges_compared = 0, bytes_imaged = 0;
@@ -228,6 +234,73 @@ module ucs_lnk_tx_tb;
     end
   endfunction
 
+  // Each result on its own terms: at ta + DEC + 1, or one edge after a frame start in
+  // [ta, ta + 55 - D]; delivered exactly when not cut and ack_to_input(ta + ACK) = 1; dropped
+  // exactly at the failure of launch N + 1, N the limit at the cell's first launch.
+  function automatic void check_result_rules();
+    longint out_edge = edge_no + 1;
+    logic [RingBits-1:0] load_slot = RingBits'(out_edge - 4);
+    // the launch point and frame length were checked by the model
+    // verilator lint_off UNUSEDSIGNAL
+    lnk_settings_t s = set_ring[load_slot];
+    // verilator lint_on UNUSEDSIGNAL
+    bit any_result = lnk_tx_delivered === 1'b1 || lnk_tx_retry === 1'b1 || lnk_tx_dropped === 1'b1;
+    bit failed;
+    if (!rst_n) begin
+      ind_active  = 0;
+      ind_attempt = 0;
+      return;
+    end
+    if (ind_active && edge_no == ind_ack_edge) ind_ack = ack_to_input;
+    if (ind_active && !ind_cut && frame_start && edge_no >= ind_ta &&
+        edge_no - ind_ta <= 55 - ind_delay) begin
+      ind_cut = 1;
+      ind_result_edge = out_edge;
+    end
+    if (any_result) begin
+      failed = lnk_tx_delivered !== 1'b1;
+      if (!ind_active || out_edge != ind_result_edge)
+        fail($sformatf(
+             "edge %0d: a result, expected at %0d", out_edge, ind_active ? ind_result_edge : -1));
+      else if (failed != (ind_cut || !ind_ack))
+        fail($sformatf(
+             "edge %0d: %s, cut %0d, ack_to_input(ta + ACK) %0d",
+             out_edge,
+             failed ? string'("not delivered") : string'("delivered"),
+             ind_cut,
+             ind_ack
+             ));
+      else if ((lnk_tx_cut === 1'b1) != ind_cut)
+        fail($sformatf("edge %0d: lnk_tx_cut %b, cut %0d", out_edge, lnk_tx_cut, ind_cut));
+      else if (failed && ((lnk_tx_dropped === 1'b1) != (ind_limit != 0 && ind_attempt == ind_limit + 1)))
+        fail($sformatf(
+             "edge %0d: lnk_tx_dropped %b at launch %0d, limit %0d",
+             out_edge,
+             lnk_tx_dropped,
+             ind_attempt,
+             ind_limit
+             ));
+      results_checked++;
+      ind_active = 0;
+      if (!failed || lnk_tx_dropped === 1'b1) ind_attempt = 0;
+    end else if (ind_active && out_edge == ind_result_edge) begin
+      fail($sformatf("edge %0d: no result for the cell launched at %0d", out_edge, ind_ta));
+      ind_active = 0;
+    end
+    if (lnk_tx_launch === 1'b1) begin
+      if (ind_active) fail($sformatf("edge %0d: launch before the last cell's result", out_edge));
+      if (ind_attempt == 0) ind_limit = int'(s.limit);
+      ind_attempt++;
+      ind_active = 1;
+      ind_cut = 0;
+      ind_ack = 0;
+      ind_ta = out_edge;
+      ind_delay = longint'(deploy_delay(s.deploy));
+      ind_ack_edge = out_edge + longint'(s.ack);
+      ind_result_edge = out_edge + longint'(deploy_decision(s.deploy)) + 1;
+    end
+  endfunction
+
   // Results, retries and frame occupancy counted from the outputs (already equal to the
   // model's when compare_outputs passed).
   function automatic void count_results();
@@ -318,6 +391,16 @@ module ucs_lnk_tx_tb;
     apply_settings(s);
   endfunction
 
+  // The other deployment's default LAUNCH and ACK from this frame start on: a fabric cell
+  // whose CRC byte follows the next frame start meets a 4x4 launch point before it.
+  function automatic void switch_deployment();
+    lnk_settings_t s = drive_settings();
+    s.deploy = !s.deploy;
+    s.launch = s.deploy ? 8'd6 : 8'd1;
+    s.ack = s.deploy ? 8'd37 : 8'd32;
+    apply_settings(s);
+  endfunction
+
   // Inputs for the next rising edge (driven at the falling edge before it).
   function automatic void drive_inputs();
     bit in_reset;
@@ -351,6 +434,9 @@ module ucs_lnk_tx_tb;
     drive_ack();
     if (random_settings) random_settings_change();
     // frame starts
+    // seen at the next frame start's launch point, after the current frame's load edge
+    if (switch_deploy && frames_on && to_next_fs == 4 && $urandom_range(0, 1) != 0)
+      switch_deployment();
     frame_start = 1'b0;
     if (frames_on && !in_reset) begin
       if (to_next_fs > 0) to_next_fs--;
@@ -437,6 +523,7 @@ module ucs_lnk_tx_tb;
     random_frames   = $test$plusargs("random_frames");
     random_settings = $test$plusargs("random_settings");
     fixed_example   = $test$plusargs("example");
+    switch_deploy   = $test$plusargs("switch_deploy");
   endfunction
 
   function automatic void print_metrics();
@@ -454,6 +541,12 @@ module ucs_lnk_tx_tb;
     $display("METRIC lnk_retry_next_frame %0d of %0d", retry_next_frame, retries);
     $display("METRIC lnk_cfg_err_edges %0d", cfg_err_edges);
     $display("METRIC lnk_resets_in_run %0d", resets_in_run);
+    $display("METRIC lnk_results_checked %0d", results_checked);
+    $display("METRIC lnk_model_cut_relaunch %0d", model.n_cut_relaunch);
+    $display("METRIC lnk_model_cut_drop %0d", model.n_cut_drop);
+    $display("METRIC lnk_model_tail_block %0d", model.n_tail_block);
+    $display("METRIC lnk_model_settle_block %0d", model.n_settle_block);
+    $display("METRIC lnk_model_invalid_block %0d", model.n_invalid_block);
     $display("METRIC lnk_mismatches %0d", errors);
   endfunction
 
@@ -539,8 +632,10 @@ module ucs_lnk_tx_tb;
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
+    // a change of deployment may hold a retry for a frame (section 6.3, condition 4, and the
+    // slot: the earlier cell's result is not yet decided at a 4x4 load edge)
     if (test_name != "cfg_err" && test_name != "reset" && test_name != "random" &&
-        retry_next_frame != retries)
+        !switch_deploy && retry_next_frame != retries)
       fail($sformatf("%0d of %0d retries launched in the next frame", retry_next_frame, retries));
     if (test_name != "random" && test_name != "reset" && test_name != "cfg_err" &&
         cells_imaged != launches - cuts)
@@ -594,6 +689,7 @@ module ucs_lnk_tx_tb;
         compare_outputs();
         frame_bookkeeping();
         check_link_image();
+        check_result_rules();
         count_results();
       end
       push_request_history();
@@ -625,6 +721,7 @@ module ucs_lnk_tx_tb;
       compare_outputs();
       frame_bookkeeping();
       check_link_image();
+      check_result_rules();
       count_results();
       push_request_history();
       drive_inputs();
