@@ -501,7 +501,10 @@ most ``N + 1`` times.
 6.6 Throughput
 --------------
 
-A retry always goes out in the very next frame (at the next load edge). A new cell after a
+A retry always goes out in the very next frame (at the next load edge) while the
+deployment stays the same. After a change of deployment between frames it can go out one
+frame later: a 4x4 load edge may come while a fabric cell is still undecided or has bytes to
+send (section 6.3, conditions 3 and 4). A new cell after a
 delivered or dropped one needs its load edge ``l >= d + 3``; with frames of length ``L``
 back to back, ``l = ta + L - 1``, so a cell is launched in every frame while one is offered
 for ``L >= 59`` in the 4x4 element deployment and for every valid ``L`` (57 and more) in the
