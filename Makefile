@@ -102,7 +102,8 @@ lint.verilator.fabric_tb:
 
 lint.verilator.formal:
 	$(call record,$@,verilator --lint-only -Wall -f rtl/element.f formal/ucs_element_props.sv --top-module ucs_element_props && \
-	  verilator --lint-only -Wall -f rtl/element.f formal/ucs_swap_tieoff_wrap.sv --top-module ucs_swap_tieoff_wrap)
+	  verilator --lint-only -Wall -f rtl/element.f formal/ucs_swap_tieoff_wrap.sv --top-module ucs_swap_tieoff_wrap && \
+	  verilator --lint-only -Wall -f rtl/lib.f formal/ucs_lib_async_fifo_props.sv --top-module ucs_lib_async_fifo_props)
 
 lint.verilator.gate_tb:
 	$(call record,$@,verilator --lint-only -Wall --timing --timescale 1ns/10ps -f rtl/element.f tb/gate/ucs_element_gate_tb.v --top-module ucs_element_gate_tb)
@@ -120,7 +121,8 @@ lint.slang.fabric_tb:
 
 lint.slang.formal:
 	$(call record,$@,$(SLANG) -f rtl/element.f formal/ucs_element_props.sv --top ucs_element_props && \
-	  $(SLANG) -f rtl/element.f formal/ucs_swap_tieoff_wrap.sv --top ucs_swap_tieoff_wrap)
+	  $(SLANG) -f rtl/element.f formal/ucs_swap_tieoff_wrap.sv --top ucs_swap_tieoff_wrap && \
+	  $(SLANG) -f rtl/lib.f formal/ucs_lib_async_fifo_props.sv --top ucs_lib_async_fifo_props)
 
 lint.slang.gate_tb:
 	$(call record,$@,$(SLANG) --timescale 1ns/10ps -f rtl/element.f tb/gate/ucs_element_gate_tb.v --top ucs_element_gate_tb)
