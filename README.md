@@ -7,8 +7,21 @@ to be indistinguishable at the pins from the original: four byte-wide data links
 acknowledgement lines both ways, frame start, the front element's route-swap input, one
 clock and an active-low asynchronous reset. There is no register bus.
 
-The specification is [doc/spec.rst](doc/spec.rst): pins, frame timing, routing byte,
-arbitration, bad input, reset, the fabric, the pipeline and every unit's ports.
+**Release 1.0** covers the element, the board and the 16x16 fabric: every feature of their
+specification is built, and every figure of the table below was re-run on this tree by the
+make target it names. Companion blocks for the same user (port controllers, frame start
+generator, traffic generator and checker, trace capture and replay) grow beside it, each a
+block of its own with its own specification, file list, tests and flow settings; the
+released RTL does not change for them.
+
+| block | specification | state |
+|---|---|---|
+| `ucs_element`, `ucs_fabric_board`, `ucs_fabric16` | [doc/spec.rst](doc/spec.rst) | release 1.0 |
+| `ucs_fsgen`: frame start generator with per-link skew measurement | [doc/fsgen.rst](doc/fsgen.rst) | built and tested; in lint, test and elab |
+| `ucs_trace`: trace capture and replay of one element's pins | [doc/trace.rst](doc/trace.rst) | built and tested; in lint, test and elab |
+| library cells: `ucs_lib_sync`, `ucs_lib_async_fifo`, `ucs_lib_crc8`, `ucs_lib_ram_sp` | [doc/lib.rst](doc/lib.rst) | built and tested; FIFO proofs in formal |
+| fabric cell format and link protocol; `ucs_lnk_tx`, the fabric-link transmitter | [doc/fabric_link.rst](doc/fabric_link.rst) | transmitter built and tested alone and in front of an element |
+| `ucs_ipc`, `ucs_opc`, `ucs_tgen`, `ucs_tchk` | -- | not built yet (known issues) |
 
 ## Variants
 
@@ -20,51 +33,60 @@ arbitration, bad input, reset, the fabric, the pipeline and every unit's ports.
 | `ucs_fabric_board` | two fronts and two backs, on-board links and the board connector |
 | `ucs_fabric16` | two boards, the second with its route-swap strap high |
 
-Every parameter combination is legal.
+Every parameter combination is legal. Integration requirements (reset release, input delay
+budget, frame length for a full cell, common injection edge, acknowledgement windows) are in
+the specification's section "Integration".
 
 ## Layout
 
 | path | what |
 |---|---|
-| `rtl/` | one module per file; `rtl/include/ucs_defs.vh` holds the shared localparams |
-| `rtl/element.f`, `rtl/fabric.f` | file lists used by every tool (run from the repository root) |
-| `rtl/checkers/` | bound SystemVerilog checkers (`checkers.f`, bind file `ucs_bind.sv`); simulation only |
-| `tb/` | reference model (`ucs_model_pkg.sv`), element and fabric benches, the test runner |
+| `rtl/` | one module per file; `rtl/include/` holds the localparam include files |
+| `rtl/element.f`, `rtl/fabric.f`, `rtl/<block>.f` | file lists used by every tool (run from the repository root); each companion block's list names the library and link files it uses |
+| `rtl/checkers/` | bound SystemVerilog checkers, one checker list and bind file per block (`checkers.f` for the element and fabric); simulation only |
+| `tb/` | element and fabric reference model (`ucs_model_pkg.sv`), element and fabric benches, the test runner, the coverage and mutants scripts |
+| `tb/<block>/`, `tb/common/` | each companion block's model and benches; the APB master shared by their benches |
 | `tb/gate/` | gate-level reset bench for the synthesized element (used by `make pnr`) |
-| `tests/cases/` | simulation configurations and the test lists (project-written inputs) |
-| `formal/` | SymbiYosys harness and tasks, eqy check of the swap tie-off |
-| `flow/` | OpenROAD flow configuration per block, SDC, report check |
-| `doc/spec.rst` | the specification |
+| `tests/cases/` | benches and configurations (`configs.list`, `<block>.configs`), test lists (`*.list`), the mutants table, coverage exclusions, project-written trace files (`trace/`) |
+| `formal/` | SymbiYosys harnesses and tasks of the element and of the asynchronous FIFO, eqy check of the swap tie-off |
+| `flow/` | OpenROAD flow configuration and SDC per block, report check, layout and synthesis scripts |
+| `doc/` | one specification per block |
 
 ## Build and test
 
-Tools: Verilator 5.052 (`.ci/run` accepts 5.040 or newer), slang, Verible, Yosys with `read_slang`,
-Python 3, GNU make and a C++ compiler; `sby`, `eqy` and the abc/yices engines for
-`make formal`; the OpenROAD flow scripts (`FLOW_HOME`) and Icarus Verilog for `make pnr`.
+Tools: Verilator 5.052 (`.ci/run` accepts 5.040 or newer), slang, Verible, Yosys with
+`read_slang` and its `yosys-smtbmc`, `sby`, `eqy`, `yices-smt2` and `yosys-abc`, Python 3,
+Perl, GNU make and a C++ compiler; the OpenROAD flow scripts (`FLOW_HOME`) and Icarus
+Verilog for `make pnr` and `make synth-<block>`. `.ci/run` installs from Debian what Debian
+packages at usable versions (make, g++, python3, perl, python3-click, yosys-abc, yices2 where
+the release has it; Debian 13 does not) after `apt-get update`, and fails on any tool still
+missing: Verilator, slang, Verible, Yosys with `read_slang`, sby, eqy and yices are not Debian
+packages at the versions the checks need.
 
 The test command, which CI runs through `.ci/run`:
 
     make ci
 
-It runs `lint`, `test` and `elab`, records one result per check under `build/results/`
-and ends with the line `N passed, N failed`. `.ci/run` first checks that every tool is
-present (installing the Debian packages it can after `apt-get update`) and fails when one is
-missing.
+It runs `lint` and `elab`, then `test`, `formal`, `coverage` and `mutants`, records one result
+per check under `build/results/` and ends with the line `N passed, N failed`.
 
 | target | what it runs | in CI |
 |---|---|---|
-| `lint` | Verilator `-Wall --lint-only` and slang on each element variant, the fabric with its checkers, both benches and the formal harness; Verible's format check on every HDL file | yes |
-| `test` | every run of `tests/cases/element.list`, `element_fuzz.list` and `fabric.list` under Verilator with `--assert` and the bound checkers | yes |
-| `elab` | Yosys `read_slang` of each element variant, the board and the fabric; fails on any latch, combinational loop, undriven or multiply driven net | yes |
-| `coverage` | every run of both test lists rebuilt with line and cover-point coverage; fails below 90% of the lines or branches of `rtl/*.v`, on an exclusion without a reason (`tests/cases/coverage_waivers.txt`), or on a checker or bench cover point never hit | not yet |
-| `mutants` | the thirty one-line RTL faults of `tests/cases/mutants.tsv` (deliberate test bugs, each applied to a copy under `build/mutants/`), each run against the test the table names; a fault marked equivalent is re-proved by eqy; fails on a survivor, an error or more than two waivers | not yet |
-| `formal` | every task of `formal/ucs_element.sby` (abc pdr proofs, cover tasks) and `formal/ucs_swap_tieoff.eqy` | not yet |
+| `lint` | Verilator `-Wall --lint-only` and slang on each element variant, the fabric with its checkers, every companion top, every bench and the formal harness; Verible's format check on every HDL file | yes |
+| `test` | every run of every test list (`tests/cases/*.list`) under Verilator with `--assert` and the bound checkers; `test-<block>` runs one block's lists | yes |
+| `elab` | Yosys `read_slang` of each element variant, the board, the fabric and every companion top; fails on any latch, combinational loop, undriven or multiply driven net | yes |
+| `formal` | every task of `formal/*.sby` (abc pdr proofs, cover tasks) and `formal/ucs_swap_tieoff.eqy`; a fail, unknown or time-out fails | yes |
+| `coverage` | the released element and fabric test lists rebuilt with line, toggle and cover-point coverage; fails below 90% of the lines, branches or toggle bits (both directions) of the element and fabric RTL, on an exclusion without a reason (`tests/cases/coverage_waivers.txt`), or on a checker or bench cover point never hit | yes |
+| `mutants` | the thirty one-line RTL faults of `tests/cases/mutants.tsv` (deliberate test bugs, each applied to a copy under `build/mutants/`), each run against the test the table names twice, with the bound checkers and without them; a fault marked equivalent is re-proved by eqy; fails on a survivor, an error or more than two waivers in either column | yes |
 | `pnr` | the stock OpenROAD flow on ASAP7 for `ucs_element` (front variant) and `ucs_fabric16`, `flow/check_reports.py`, the gate-level reset check | release only |
+| `synth-<block>` | the stock flow through floorplan for `flow/<block>/config.mk` (`fsgen`, `trace`), worst setup and hold slack per clock at WC and BC | outside CI |
 
-Build products go to `build/` (`/tmp/ucs_pnr` for the flow); nothing is written into the
-source tree.
+Build products go to `build/` (`/tmp/ucs_pnr` and `/tmp/ucs_synth` for the flow); nothing is
+written into the source tree.
 
 ### What `make test` checks
+
+Element and fabric:
 
 - Element bench (`tb/ucs_element_tb.sv`), built for the configurations in
   `tests/cases/configs.list`: original, front, back, FS_DELAY 0 with STRIP_ROUTE 0,
@@ -78,57 +100,123 @@ source tree.
   inputs on one output) require exactly 1,000 wins each and a longest wait of 3 frames,
   measured from the design's pins; the random runs count every decision with a
   high-priority requester and require zero priority violations.
+- Asynchronous reset (`arst` on every configuration): 48 pulses a run at random points
+  inside a cycle, short ones that span no edge, ones across one edge and long ones over
+  several, also while a frame start is in the delay line; every output must be at its reset
+  value before the next edge, the release is at a falling edge (half a period from either
+  rising edge), and the model scoreboard checks every pin from there, with a frame start
+  that survived in the delay line showing up as data. The bound checkers stay on.
 - Element fuzz bench (`tb/ucs_element_fuzz_tb.sv`, `tests/cases/element_fuzz.list`):
   unconstrained pins on every element configuration, 20,000 edges a run, against the same
   model: random and held frame starts, resets at any edge (also while a frame start is in
-  the delay line), active bits in any cycle, random swap and acknowledgements. A run fails
-  on any mismatch and when it exercised too few decisions, commits, cuts or resets with a
-  frame start in flight.
+  the delay line) and, with `+arst`, pulses inside cycles, active bits in any cycle, random
+  swap and acknowledgements. A run fails on any mismatch and when it exercised too few
+  decisions, commits, cuts, resets or pulses of each kind.
 - Fabric bench (`tb/ucs_fabric_tb.sv`): the composed model predicts every fabric pin, and an
   independent end-to-end cell checker requires every delivered cell's bytes over
-  [ta+8, te+6) on the output its nibbles name and nothing else. The run
-  `fabric_back5 path` builds a copy of the RTL with the back elements at frame-start delay 5
-  (a deliberate test bug, applied to the copy only) and passes only if the end-to-end
-  checker alone fails it: the runner requires the failure reason to come from that checker.
+  [ta+8, te+6) on the output its nibbles name and nothing else, with a ta of its own on each
+  front element and late inputs at a front or at a back. Over each input's port-controller
+  window [ta+10, te+3) its acknowledgement must equal its output's acknowledgement four
+  cycles earlier when the cell was delivered and 0 when it lost anywhere. The `skew` runs
+  give each front its own first active edge and start inputs late; `async_reset` runs put
+  reset pulses inside cycles, in the cell, in the decision window and while a frame start is
+  in the front or only in the back delay line. The run `fabric_back5 path` builds a copy of
+  the RTL with the back elements at frame-start delay 5 (a deliberate test bug, applied to
+  the copy only) and passes only if the end-to-end checker alone fails it.
 - The bound checkers (`rtl/checkers/`) run in every simulation: one winner per output, grant
   only to a requester, priority, round robin, the round-robin bound of three lost committed
-  decisions, pointer moves only on commit, window enables
-  only inside their frame intervals, outputs idle outside their windows, legal FSM state,
-  and the pin-level interval twins of the formal properties.
+  decisions, pointer moves only on commit, window enables only inside their frame intervals,
+  outputs idle outside their windows, legal FSM state, and the pin-level interval twins of
+  the formal properties. Their history checks pause for three edges after a reset pulse that
+  no clock edge sampled; their reset-state checks do not.
+
+Companion blocks (each block's model and benches were written from its specification by
+someone other than its designer, and never read the RTL for expected values):
+
+- `ucs_fsgen` (`tests/cases/fsgen.list`, 41 runs): an edge-by-edge model predicts the frame
+  start outputs, `irq` and `pready` at every edge and every APB response, at 4 outputs and 16
+  links, 1 and 1, 8 and 32, 2 and 4: register map, every test mode (also while stopped), tap
+  changes in and around the decision cycle, every skew pattern, clears on the edge of their
+  hardware update, start and stop, reset mid-frame, random initial state, random sessions;
+  frames generated equal frames measured. A second bench drives a real `ucs_fabric16` from
+  the generator with per-link skews, reads every skew back and checks every fabric pin with
+  the composed element model, also under the test modes. Two deliberate test bugs on copies
+  (the model's commit latency, the back elements at delay 5) must be caught.
+- `ucs_trace` (`tests/cases/trace.list`, 74 runs): an edge-by-edge model checks every pin and
+  APB response at three memory geometries: every trigger, pre-trigger depths 0 to full,
+  post-trigger lengths, count saturation, runs of one, every run length in clocks, loop modes,
+  every alignment delay, masks, the first-mismatch record, memories read back while idle and
+  refused while owned, misuse, reset, random sessions; the text format through
+  `tb/trace/trace_text.py`. The system bench captures a running front element, reads the
+  capture out, converts it to text and back, replays it into a second element with compare
+  on (zero mismatches) and into a back and an original element on copies (deliberate test
+  bugs), whose mismatch counts and first-mismatch records must equal the element model's.
+- Library cells (`tests/cases/lib.list`, 116 runs): the asynchronous FIFO against a cycle model
+  and a queue at clock ratios 1:5, 1:2, 1:1, near 1 and the reverse, random phase, full
+  throughput at the specified minimum depths, every reset pattern the specification allows,
+  unqualified enables; the synchronizer against a shift-register model; the CRC-8 step on all
+  65,536 register and byte pairs against two independent computations and the I.432 HEC
+  values; the RAM wrapper against a memory model. Three deliberate bench bugs must be caught.
+- `ucs_lnk_tx` (`tests/cases/lnk.list`): an edge-by-edge model checks every output against a
+  cell source and a link-side responder with programmable acknowledgements (both
+  deployments, cuts, retries and drops, back-to-back frames, invalid settings, resets, random
+  traffic), and a bit-serial CRC checks the link image; an end-to-end bench puts four
+  transmitters in front of an original element and requires "delivered" exactly when the
+  cell left on its routed output. Deliberate test bugs in copies of the model and bench must
+  be caught.
 
 ### Figures
 
-Figures below are what the named target printed on this tree (`make ci` from a clean clone:
-209 checks, about 3 minutes on 8 cores); the machine is shared, so wall-clock times are
-indicative only.
+Release 1.0 of the element and fabric. Each figure is what the named target printed on this
+tree; the CI line is `.ci/run` on a clean clone with an empty HOME, run before the last three
+commits (the FIFO proof harness added to lint, a fabric-link specification clarification and
+more checks in the transmitter bench), after which `make lint elab test-lnk` passed (74 lint
+and elab checks, 80 runs). The machine is shared, so wall-clock times are indicative only.
 
 | figure | value | target | measured by |
 |---|---|---|---|
+| CI, all six targets | 597 passed, 0 failed, 36.7 minutes (2,199 s) on 8 cores, empty HOME | under 60 minutes on 8 cores | `.ci/run` |
 | pin mismatches against the reference model, every cycle, all element configurations and the fabric | 0 | 0 | `make test` |
-| fairness: wins per input over 4,000 frames, four equal-priority inputs on one output (every output, every configuration) | 1,000 each | 1,000 each | `make test` (`fairness` runs) |
+| fairness: wins per input over 4,000 frames, four equal-priority inputs on one output (every output, every configuration) | 1,000 each (24 runs) | 1,000 each | `make test` (`fairness` runs) |
 | fairness: longest wait | 3 frames | at most 3 | `make test` |
-| priority: decisions with a high-priority requester checked / violations | 3,504 in the random runs, 55,846 over all runs / 0 | 0 violations | `make test` (`random` runs) |
-| end-to-end cells delivered wrongly through the fabric | 0 | 0 | `make test` (fabric runs) |
+| priority: decisions with a high-priority requester checked / violations | 3,504 in the random runs, 56,422 over all runs / 0 | 0 violations | `make test` |
+| asynchronous reset pulses inside a cycle: outputs at their reset value before the next edge, then every pin against the model | every pulse of the `arst`, fuzz `+arst` and fabric `async_reset` runs; 0 violations | 0 | `make test` |
+| end-to-end cells delivered wrongly through the fabric, acknowledgements that disagree with delivery over [ta+10, te+3) (also with skewed fronts and late inputs) | 0, 0 | 0 | `make test` (fabric runs) |
 | back elements at frame-start delay 5 (deliberate test bug, copy only) | fails from the end-to-end checker | must fail | `make test` (`fabric_back5 path`) |
 | proofs at FS_DELAY 0, 5, 8 and FS_DELAY 0 with STRIP_ROUTE 0, with reset and from arbitrary power-up state | proved (abc pdr), 8 of 8 tasks | all proved | `make formal` |
 | cover tasks of the proofs' premises | 5 of 5 reached | all reached | `make formal` |
 | front element with swap tied low equals the element built without swap logic | equivalent | equivalent | `make formal` (eqy) |
+| RTL line / branch / toggle coverage over the released test lists | 100% (111 lines) / 100% (45 branch arms) / 100% (1,304 bits both ways, 2 excluded with reasons) | 90% each | `make coverage` |
+| cover points: checker `cover property` points / bench cover counts hit | 52 of 52 / 69 of 69 | all | `make coverage` |
+| one-line RTL faults (15 control, 15 data, drawn once with shuf), with the bound checkers | 29 killed, 1 proved equivalent (eqy), 0 waived, 0 survived | no survivor, at most 2 waived | `make mutants` |
+| the same faults with the bound checkers compiled out | 29 killed, 1 proved equivalent (eqy), 0 waived, 0 survived | no survivor, at most 2 waived | `make mutants` |
 | 500 MHz on ASAP7, `ucs_element` front variant: worst setup slack WC / BC, worst hold slack WC / BC | +678 / +826 ps, +2.5 / +27.5 ps | >= 0 | `make pnr` |
 | 500 MHz on ASAP7, `ucs_fabric16`: worst setup slack WC / BC, worst hold slack WC / BC | +610 / +788 ps, +18.7 / +23.5 ps | >= 0 | `make pnr` |
 | routed nets left unrouted, router DRC violations (both blocks) | 0, 0 | 0, 0 | `make pnr` |
-| routed element netlist from X in Icarus: outputs known after reset | yes | yes | `make pnr` |
-| RTL line / branch coverage over both test lists | 100% (111 lines) / 100% (45 branch arms), no exclusions | 90% / 90% | `make coverage` |
-| cover points: checker `cover property` points / bench cover counts hit | 52 of 52 / 46 of 46 | all | `make coverage` |
-| one-line RTL faults (15 control, 15 data, drawn once with shuf) | 29 killed, 1 proved equivalent (eqy), 0 waived, 0 survived | no survivor, at most 2 waived | `make mutants` |
+| routed element netlist from X in Icarus: outputs known after reset; asynchronous reset pulses inside cycles at gate level; `arst` on the netlist in Verilator | yes; 8 of 8 pulses; passed | yes | `make pnr` |
 
-What the proofs contain (`formal/ucs_element_props.sv`, one property file for every task,
-one-expression assertions on monitor logic that recomputes frame timing, decode and round
-robin from the pins): the data and ack intervals of both STRIP_ROUTE columns, one winner
-per output and the winner a requester at ta, priority, round-robin order, pointer moves only
-on commit (the decision-window property), the round-robin bound of three lost frames, and
-invariants tying the harness to the pipeline registers. The `rec_*` tasks start from
-arbitrary register contents with reset never asserted and check from the specification's
-recovery point. Each task has a 900 s limit; a time-out fails.
+Without the checkers every element fault is caught by the model scoreboard alone; the
+fabric faults are caught by the end-to-end checker and the composed model in both columns
+(no bound checker sees a fabric wiring fault).
+
+Companion blocks:
+
+| figure | value | target | measured by |
+|---|---|---|---|
+| `ucs_fsgen`: mismatches against the model, every output pin and every APB response | 0 over 1,134,111 edges (41 runs; the deliberate model fault fails as required) | 0 | `make test` (fsgen runs) |
+| `ucs_fsgen`: frames measured | 8,099 of 8,342 generated, the other 243 dropped by a reset as specified | every frame | `make test` (fsgen runs) |
+| `ucs_fsgen` driving `ucs_fabric16`: generator and fabric pin mismatches | 0, 0 over 29,388 edges, every programmed skew read back | 0 | `make test` (fsgen runs) |
+| `ucs_fsgen` at 500 MHz, after synthesis and floorplan: worst setup slack WC / BC, worst hold slack WC / BC | +808.7 / +886.8 ps, +67.2 / +30.8 ps (23,785 cells) | >= 0 | `make synth-fsgen` |
+| `ucs_trace`: mismatches against the model, every pin and APB response | 0 over 9,181,900 edges (67 block runs) | 0 | `make test` (trace runs) |
+| `ucs_trace`: replay rate | 4,262,701 vectors in 4,262,701 clocks, every run length, runs of one included; capture of every run length at one vector per clock | one vector per clock | `make test` (trace runs) |
+| `ucs_trace`: capture of a running front element replayed into a second one / into a back and an original element (deliberate test bugs on copies) | 0 mismatches / mismatches with the first-mismatch record equal to the element model's | 0 / reported | `make test` (trace runs) |
+| `ucs_trace` at 500 MHz, after synthesis and floorplan, with 24 `fakeram7_256x32` macros | +350.8 / +665.8 ps, +71.6 / +32.6 ps (11,957 cells) | >= 0 | `make synth-trace` |
+| library cells: FIFO words scored, throughput at the slower clock | 226,826 words, one word per slower clock at every ratio tested, no wait on the slow side | no gap | `make test` (lib runs) |
+| asynchronous FIFO proofs (DEPTH 2 and 4, 2 and 3 synchronizer stages) and covers | proved (abc pdr), 3 of 3 prove tasks; 2 of 2 cover tasks reached | all proved | `make formal` |
+| `ucs_lnk_tx`: mismatches against the model; cells on the link against an independent image with a bit-serial CRC; in front of an element, "delivered" exactly when the cell left on its routed output | 0 over 1,379,291 edges; 11,348 cells, 0 wrong; 2,400 delivered and stored, 4,630 not delivered (80 runs, 6 deliberate bench bugs caught) | 0 | `make test-lnk` |
+
+The synthesis figures were printed by `flow/run_synth.sh <block> /tmp/ucs_synth/<block>`, the
+command that `make synth-<block>` runs.
 
 ## Known issues
 
@@ -139,22 +227,22 @@ Each line: what, and why.
   [ta+5, ts+8). This follows from the element's ack table applied per element (the
   specification, section "The 16x16 fabric"); a port controller takes its acknowledgement
   from [ta+10, te+3).
-- `make coverage`, `make formal` and `make mutants` are not yet part of `make ci`; they
-  belong in CI now that every unit runs at the top level. On 8 cores shared with a layout
-  run, `make formal` took 13 minutes (13 sby tasks in 3 minutes, the longest prove task
-  2.9 minutes; eqy 10 minutes with the sby strategy alone); `make coverage` took about
-  2.5 minutes and `make mutants` about 8.5 minutes on a less loaded machine.
-- Mutants: every element fault was caught by a bound checker, which fires before the model
-  scoreboard, so whether the scoreboard alone would catch each was not measured. 13 of the
-  30 drawn lines are fabric wiring, because most data lines of the RTL are. The candidate
-  list and the seed file of the draw are not committed; the table header gives the rule
-  and the commands.
-- Coverage: Verilator's line coverage does not measure continuous assignments, so
-  `ucs_element.v`, `ucs_fabric_board.v` and `ucs_fabric16.v` have no points and of
-  `ucs_decode.v` only the swap select is measured; toggle and expression coverage were not
-  measured. Cover counts are summed over all configurations, and the swap cover points
-  follow the pin, so they also count where the swap logic is not built. The deliberate
-  test-bug run is not part of the coverage run.
+- Not built yet: the port controllers `ucs_ipc` and `ucs_opc`, the fabric-link receiver
+  `ucs_lnk_rx`, the traffic generator `ucs_tgen` and checker `ucs_tchk`, and the
+  port-controller and bring-up system benches. The library cells, the fabric-link
+  specification and the transmitter they build on are in place.
+- Mutants: 13 of the 30 drawn lines are fabric wiring, because most data lines of the RTL
+  are; no bound checker sees those faults (the checkers look at one element at a time), only
+  the end-to-end checker and the composed model. The candidate list and the seed file of the
+  draw are not committed; the table header gives the rule and the commands.
+- Coverage: expression coverage is not measured. Toggle coverage counts a bit when one
+  instance of its module was seen both rising and falling over all runs (per instance:
+  99.4%, the misses being the swap path inside fabric instances, where the strap is constant);
+  transitions caused by the first reset after random power-up contents still count. Cover
+  counts are summed over all configurations, and the swap cover points follow the pin, so
+  they also count where the swap logic is not built. The deliberate test-bug runs are not
+  part of the coverage run, and the companion blocks are not yet in it (they join at their
+  release).
 - Outside the mutants table, an earlier probe found two one-line faults that the element
   bench does not catch: reset value 1 instead of 0 of the ack window enable and of the
   route-swap input flop. By reasoning they are invisible at the pins, since nothing is
@@ -168,14 +256,26 @@ Each line: what, and why.
   decide with the sby strategy (k-induction) only: eqy's sat strategy proved a
   non-equivalent probe equivalent. A probe with the swap pin tied high in gold was shown
   not equivalent.
-- Reset is asserted and released only between clock edges for whole cycles, in simulation
-  and in the proofs; a reset pulse inside a cycle is not exercised.
+- The proofs assert and release reset only at clock edges; reset pulses inside a cycle are
+  exercised in simulation only (element, fuzz, fabric and gate-level benches).
+- The element and fabric unit checkers pause their history checks for three edges after a
+  reset pulse that no clock edge sampled, because their history predates the pulse; over
+  those edges the model scoreboard, the end-to-end checker and the pin-level element
+  checker still check. Long pulses cannot tell an internal flop's synchronous reset from an
+  asynchronous one; the short pulses do.
+- Formal run time: each sby task has a 900 s limit (30 minutes for the FIFO tasks). On a
+  machine loaded about threefold, the front-variant tasks fs5 and rec_fs5 once timed out;
+  alone they prove in about 7 minutes. The FIFO proof at DEPTH 8 passed once outside CI in
+  37 minutes and is not a CI task; the FIFO proofs are safety properties only (flags stuck
+  at full or empty would pass them; the FIFO tests catch that).
 - Without any reset, the element checker's in-window data and ack checks for an output wait
   until a decision with a single eligible requester has fixed that output's pointer; the
   zero checks and unit checks run from the recovery point.
 - The element bench never plans a frame start that a reset would swallow and never puts
   ta later than ts+4; those cases run only in the fuzz bench (and in random initial state
-  and the fabric's reset runs), which has no directed cover counts of its own.
+  and the fabric's reset runs), which has no directed cover counts of its own. The fuzz
+  bench's short and long pulse counts can be slightly off when a random synchronous reset
+  lengthens a pulse.
 - The element bench drives its plan for a fixed number of edges, so its cycle budget cannot
   run out on a design that stops making progress; such a design fails on the scoreboard
   instead. The fabric bench also fails a run that completes no frame for 2,000 edges.
@@ -183,8 +283,10 @@ Each line: what, and why.
   the model scoreboard and the proofs cover them.
 - The fabric's end-to-end checker accepts any winner priority allows (the exact rotation is
   left to the model and the dedicated contention phases), skips the frames in flight after
-  a reset inside a frame, needs a reset first (fabric recovery without reset is checked by
-  the model only), and is only exercised with one common ta on all front elements.
+  a reset, needs a reset first (fabric recovery without reset is checked by the model only),
+  and, where several inputs of a front were eligible and none was delivered, accepts a zero
+  acknowledgement from any of them over the full front window (the port-controller window
+  check is exact).
 - The SDC assumes a minimum input delay of 100 ps: the neighbour is an element or a port
   controller on the same board clock with outputs straight from flops (about 120 ps clock
   tree plus clock-to-output at BC). With 0 ps, hold repair at the inputs did not close.
@@ -192,5 +294,41 @@ Each line: what, and why.
 - `make pnr` builds the element only as the front variant; the original and back variants
   (less logic) and a gate-level simulation of the fabric were not run. The gate-level bench
   checks outputs only, so an unreset control flop masked before the pins goes unnoticed.
-- The fabric bench is built without C++ optimisation (it builds in about a minute that
-  way, over ten minutes optimised).
+- The fabric bench and the frame start generator's benches are built without C++
+  optimisation (about a minute each that way, over ten minutes optimised).
+- `ucs_fsgen` and `ucs_trace` are timed after synthesis and floorplan only (ideal clocks, no
+  wire parasitics, `rst_n` not yet constrained); neither has been placed and routed.
+  `ucs_lnk_tx` and the library cells have not been synthesized on ASAP7; the crossing
+  constraints that the library specification gives integrators have not been run in a flow.
+- The 32-bit saturating counters of `ucs_fsgen` and `ucs_trace` are never driven to
+  saturation in simulation (2^32 events are out of reach and the specifications have no
+  smaller counter): a probe that removed `FRAME_COUNT`'s saturation survived the fsgen test
+  list.
+- `ucs_trace`: an APB access to a memory that its engine owns waits with PREADY low, as
+  specified; a capture waiting for its trigger, or a replay with `CONT = 1`, keeps its memory
+  until stopped, and the stop cannot be written while the bus waits, so a stray access hangs
+  the bus until reset. The specification tells software to read `STATE` first; a bounded
+  wait or an error response is not built.
+- `ucs_trace`: a replay length equal to the memory depth is checked only by the tests that
+  replay a full memory (a probe that refused it escaped the misuse test and one random seed
+  and was caught by the others).
+- Style: some bit positions and zero paddings in `ucs_trc_tap.v`, `ucs_trc_rpl.v`,
+  `ucs_trc_cmp.v`, `ucs_trc_apb.v`, `ucs_fsg_regs.v`, `ucs_fsg_timer.v` and `ucs_fsg_skew.v`
+  are literals where named constants exist.
+- `ucs_fsgen` does not check at elaboration that `NUM_OUTPUTS <= 8` and `NUM_LINKS <= 32`,
+  the ranges its specification states.
+- Library cells: the unknown-value checks of the RAM and CRC checkers cannot fire in
+  Verilator, which is two-state; the synchronizer checker skips a multi-bit input's change to
+  all zeros (a source reset). The RAM wrapper's undefined read data stays the same from one
+  idle cycle to the next, so a design relying on it holding would not be caught.
+- `ucs_lnk_tx`: in the 4x4 deployment with frames of 57 or 58 cycles a delivered or dropped
+  cell leaves the next frame empty (a frame start can still cut the cell until ta+55, so the
+  next offer cannot be taken in time); from 59 cycles, and in the fabric deployment from 57,
+  a cell goes out in every frame (the fabric link specification, section "Throughput"). After
+  a change of deployment between frames a retry can go out one frame late.
+- `ucs_lnk_tx` holds the offered cell until it is delivered or dropped, so a cell behind a
+  retried one waits, without end when the retry limit is 0 and the output never
+  acknowledges; its `frame_start` input reaches the link register's next-value logic through
+  a few gate levels (a cut or a launch at LAUNCH 1 acts at that edge) and must come from a
+  flop. The receiver rules of the specification are untested until the receiver exists, and
+  the transmitter is tested end to end only in front of a single element (not the fabric).
