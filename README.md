@@ -215,8 +215,8 @@ Companion blocks:
 | asynchronous FIFO proofs (DEPTH 2 and 4, 2 and 3 synchronizer stages) and covers | proved (abc pdr), 3 of 3 prove tasks; 2 of 2 cover tasks reached | all proved | `make formal` |
 | `ucs_lnk_tx`: mismatches against the model; cells on the link against an independent image with a bit-serial CRC; in front of an element, "delivered" exactly when the cell left on its routed output | 0 over 1,379,291 edges; 11,348 cells, 0 wrong; 2,400 delivered and stored, 4,630 not delivered (80 runs, 6 deliberate bench bugs caught) | 0 | `make test-lnk` |
 
-The synthesis figures were printed by `flow/run_synth.sh <block> /tmp/ucs_synth/<block>`, the
-command that `make synth-<block>` runs.
+The synthesis figures are timed on the floorplan database (ideal clocks, no wire
+parasitics); `make synth-fsgen` and `make synth-trace` printed them again on this tree.
 
 ## Known issues
 
