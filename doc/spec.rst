@@ -255,12 +255,21 @@ Four equal-priority inputs that request one output in every frame therefore win 
 rotation: over 4,000 frames, 1,000 each, and none waits more than 3 frames. A high-priority
 request never loses to a low-priority one.
 
+The three-frame bound holds among requesters of one class only while the other class wins
+nothing in between, because a winner of either class moves the one pointer. Example: inputs
+1 and 2 request an output at low priority in every frame and input 0 at high priority in
+every second frame. Input 0 wins each frame it requests, so the pointer stands at 0 in every
+low-only frame and input 1 wins all of them: input 2 never wins. With the classes exchanged
+(input 0 low in every frame, inputs 1 and 2 high in every second frame) input 2's
+high-priority requests never win.
+
 6. Bad input
 ============
 
 No case below can hang the element, and none can put one frame's bytes or grants into the
-next: every data output is 0x00 again from ``te+3`` (``te+4`` when ``STRIP_ROUTE = 0``) and
-every ack is 0 from ``te+3``, whatever happened in the frame.
+next, whatever happened in the frame: from ``te+3`` (``te+4`` when ``STRIP_ROUTE = 0``) no
+data output carries a byte of the frame, and it is 0x00 until the next frame's data window
+opens; every ack is 0 from ``te+3`` until the next frame's ack window opens.
 
 .. table:: Response to bad input
 
@@ -297,9 +306,11 @@ every ack is 0 from ``te+3``, whatever happened in the frame.
   leaves the element in the reset state for edge ``t``, which then samples its inputs as
   the first edge after reset does (a frame start at ``t`` enters the delay line); a frame
   start already in the delay line is cleared.
-* After reset the element is idle, ignores active bits, and starts its first frame at the
-  first delayed frame start. A frame start on the first edge after reset is a normal frame
-  start (``ts`` = that edge when ``FS_DELAY = 0``).
+* After reset the element is idle, with every output at its reset value until the first
+  frame's table of section 3 applies (from that frame's ``ts+3``, ``ts+4`` for the forward
+  data outputs); it ignores active bits and starts its first frame at the first delayed
+  frame start. A frame start on the first edge after reset is a normal frame start
+  (``ts`` = that edge when ``FS_DELAY = 0``).
 * Recovery without reset. From arbitrary register contents and ``rst_n`` never asserted,
   let ``ts`` be the first delayed frame start produced by an external frame start (that is,
   ``FS_DELAY`` edges after the first edge at which ``frame_start`` is high). From ``ts+3``
@@ -561,8 +572,9 @@ frame of 1 cycle after ``ta``; reset inside a frame; swap high with each route.
                                                                          choice that makes the fabric's offsets consistent
    A3   ack latency 2 (input flop, output flop), window                  the reference gives the ack behaviour, not its timing
         ``[ta+5, te+3)``
-   A4   round-robin order ``last+1 .. last``, reset ``last = 3``, one    the reference says round robin; this is the simplest
-        pointer per output shared by both priority classes               fair form that meets the 1,000-each target
+   A4   round-robin order ``last+1 .. last``, reset ``last = 3``, one    the reference arbitrates in two stages: priority
+        pointer per output shared by both priority classes               first, then round robin among the remaining cells;
+                                                                         one pointer per output meets the 1,000-each target
    A5   decision commits unless ``te`` is ``ta+1`` or ``ta+2``           the decision needs the two cycles after ``ta``; a
                                                                          frame cut there has no visible grant
    A6   frame start is level sensitive, active bit at ``ts`` belongs to  the reference delimits frames by consecutive high
