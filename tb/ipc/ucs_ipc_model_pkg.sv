@@ -566,8 +566,8 @@ package ucs_ipc_model_pkg;
       c_hdr_seen = 1;
       c_corr = 0;
       c_admit = 0;
-      syn_zero = header_ok(received);
-      err_bit = syn_zero ? -1 : single_bit_error(received);
+      syn_zero = ucs_ipc_hec::header_ok(received);
+      err_bit = syn_zero ? -1 : ucs_ipc_hec::single_bit_error(received);
       c_mode_after = !syn_zero;
       if (!syn_zero) begin
         if (err_bit >= 0 && !mode_detect && regs.ctrl[1]) begin

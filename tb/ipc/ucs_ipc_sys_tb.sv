@@ -32,11 +32,11 @@ module ucs_ipc_sys_tb #(
 
   virtual ucs_apb_if vapb[Ports];
   // Cells for each port's PHY model, handed over by the port's own process (a virtual handle
-  // to the PHY interface, which holds queues, is not supported by Verilator)
+  // to the PHY interface, which holds queues, is not supported by Verilator): the entry's words
+  // (bit 8 the start flag) as the PHY model's push_cell makes them, built once here rather than
+  // in a copy of push_cell in every port's process.
   typedef struct {
-    logic [31:0] header;
-    logic [7:0] hec;
-    logic [7:0] payload[48];
+    logic [8:0] words[$];
     int gap;
   } cell_req_t;
   cell_req_t cell_req[Ports][$];
@@ -78,7 +78,7 @@ module ucs_ipc_sys_tb #(
         while (cell_req[port].size() > 0) begin
           cell_req_t req;
           req = cell_req[port].pop_front();
-          phy.push_cell(req.header, req.hec, req.payload, req.gap);
+          phy.push_words(req.words, req.gap);
         end
         phy_idle[port] = phy.idle() && cell_req[port].size() == 0;
       end
@@ -158,6 +158,7 @@ module ucs_ipc_sys_tb #(
   initial
     forever begin
       @(posedge clk);
+      /*verilator unroll_disable*/
       for (int port = 0; port < Ports; port++) begin
         // blocking: this process resumes before the edge's flop updates are applied
         smp_in[port] = '{
@@ -198,6 +199,7 @@ module ucs_ipc_sys_tb #(
       bit expect_enb_n;
       @(negedge line_clk);
       if (line_edges < 4) continue;
+      /*verilator unroll_disable*/
       for (int port = 0; port < Ports; port++) begin
         expect_enb_n = models[port].line_step(
             smp_line_rst_n,
@@ -243,6 +245,7 @@ module ucs_ipc_sys_tb #(
   function automatic void drive_levels(longint next_edge);
     if (pending_t0.size() > 0 && pending_t0[0] + RxOffset == next_edge) begin
       longint t0 = pending_t0.pop_front();
+      /*verilator unroll_disable*/
       for (int q = 0; q < Ports; q++) begin
         level_of[t0][q] = $urandom_range(0, 99) < ack_pct;
         ack_from_output[q] = level_of[t0][q];
@@ -325,6 +328,7 @@ module ucs_ipc_sys_tb #(
       string what;
       @(negedge clk);
       if (clk_edges < 2) continue;
+      /*verilator unroll_disable*/
       for (int port = 0; port < Ports; port++) begin
         bit delivered_now;
         qcell_t cell_done;
@@ -342,6 +346,7 @@ module ucs_ipc_sys_tb #(
         end
       end
       if (smp_fs) note_frame_start(clk_edges);
+      /*verilator unroll_disable*/
       for (int q = 0; q < Ports; q++) begin
         receivers[q].step(clk_edges, smp_fs, smp_out_data[8*q+:8]);
         while (receivers[q].cells.size() > 0) check_output(q, receivers[q].cells.pop_front());
@@ -404,24 +409,38 @@ module ucs_ipc_sys_tb #(
   // verilator lint_on UNUSEDSIGNAL
 
   // A cell on a random connection (a hot port's connections more often when set), its id in
-  // the first four payload octets.
+  // the first four payload octets. GFC and PT are drawn in that order. The loops are kept
+  // rolled (unrolled, the simulator's code for them is many times larger).
   function automatic void push_cell(int port, int gap);
     int index;
+    logic [3:0] gfc;
+    logic [2:0] pt;
     logic [31:0] h;
     logic [7:0] payload[48];
+    cell_req_t req;
     sent_t rec;
+    /*verilator unroll_disable*/
     for (int tries = 0; tries < 50; tries++) begin
       index = $urandom_range(0, TblEntries - 1);
       if (hot_port < 0 || $urandom_range(0, 99) >= hot_pct || int'(conns[index].dest) == hot_port)
         break;
     end
-    h = {4'($urandom), conns[index].vpi[7:0], conns[index].vci, 3'($urandom), 1'b0};
+    gfc = 4'($urandom);
+    pt = 3'($urandom);
+    h = {gfc, conns[index].vpi[7:0], conns[index].vci, pt, 1'b0};
     payload[0] = 8'(next_id >> 24);
     payload[1] = 8'(next_id >> 16);
     payload[2] = 8'(next_id >> 8);
     payload[3] = 8'(next_id);
+    /*verilator unroll_disable*/
     for (int k = 4; k < 48; k++) payload[k] = 8'($urandom);
-    cell_req[port].push_back('{h, hec_of(h), payload, gap});
+    /*verilator unroll_disable*/
+    for (int octet = 0; octet < 4; octet++) req.words.push_back({octet == 0, h[31-8*octet-:8]});
+    req.words.push_back({1'b0, ucs_ipc_hec::hec_of(h)});
+    /*verilator unroll_disable*/
+    for (int k = 0; k < 48; k++) req.words.push_back({1'b0, payload[k]});
+    req.gap = gap;
+    cell_req[port].push_back(req);
     rec.id = next_id;
     rec.src = port;
     rec.dest = FABRIC != 0 ? int'(conns[index].dest) : int'(conns[index].dest[1:0]);
@@ -489,9 +508,11 @@ module ucs_ipc_sys_tb #(
     wait fork;
     frames_on  = 1;
     to_next_fs = 5;
-    for (int n = 0; n < cells_per_port; n++)
-    for (int port = 0; port < Ports; port++)
-    push_cell(port, $urandom_range(0, 3) == 0 ? $urandom_range(0, gap_max) : 0);
+    for (int n = 0; n < cells_per_port; n++) begin
+      /*verilator unroll_disable*/
+      for (int port = 0; port < Ports; port++)
+      push_cell(port, $urandom_range(0, 3) == 0 ? $urandom_range(0, gap_max) : 0);
+    end
     while (!all_drained()) @(negedge clk);
     short_pct = 0;
     wait_clk(400);

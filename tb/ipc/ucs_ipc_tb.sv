@@ -15,7 +15,6 @@ module ucs_ipc_tb #(
 
   localparam int MaxPrinted = 10;
   localparam int TblEntries = 1 << (TBL_VPI_BITS + TBL_VCI_BITS);
-  localparam int VpiW = HDR_FORMAT != 0 ? 12 : 8;
 
   // ---------------------------------------------------------------- clocks and pins
   logic clk = 1'b0, line_clk = 1'b0;
@@ -306,17 +305,7 @@ module ucs_ipc_tb #(
     end
 
   // ---------------------------------------------------------------- connections and cells
-  typedef struct {
-    logic [11:0] vpi;
-    logic [15:0] vci;
-    logic [3:0]  dest;
-    bit          prio;
-    logic [11:0] ovpi;
-    logic [15:0] ovci;
-    bit          valid;
-  } conn_t;
-  conn_t conns[TblEntries];
-  int cells_sent = 0;
+  ucs_ipc_cell_builder builder = new(HDR_FORMAT, TBL_VPI_BITS, TBL_VCI_BITS);
 
   function automatic int index_of(logic [11:0] vpi, logic [15:0] vci);
     int index = 0;
@@ -324,59 +313,6 @@ module ucs_ipc_tb #(
     for (int b = TBL_VCI_BITS - 1; b >= 0; b--) index = index * 2 + int'(vci[b]);
     return index;
   endfunction
-
-  // A connection for every index: its VPI and VCI carry the index in their low bits.
-  function automatic conn_t random_conn(int index, bit valid);
-    conn_t c;
-    logic [4:0] bits = 5'($urandom);
-    int rest = index;
-    c.vci = 16'($urandom);
-    c.vpi = 12'($urandom) & ((12'd1 << VpiW) - 1);
-    for (int b = 0; b < TBL_VCI_BITS; b++) begin
-      c.vci[b] = rest[0];
-      rest = rest >> 1;
-    end
-    for (int b = 0; b < TBL_VPI_BITS; b++) begin
-      c.vpi[b] = rest[0];
-      rest = rest >> 1;
-    end
-    // never the unassigned header: a non-zero VCI above the index bits
-    if (c.vpi == 0 && c.vci == 0) c.vci[15] = 1'b1;
-    c.dest  = bits[3:0];
-    c.prio  = bits[4];
-    c.ovpi  = 12'($urandom);
-    c.ovci  = 16'($urandom);
-    c.valid = valid;
-    return c;
-  endfunction
-
-  function automatic logic [31:0] header_of(logic [11:0] vpi, logic [15:0] vci, logic [2:0] pt,
-                                            bit clp, logic [3:0] gfc);
-    if (HDR_FORMAT != 0) return {vpi, vci, pt, clp};
-    return {gfc, vpi[7:0], vci, pt, clp};
-  endfunction
-
-  function automatic void push_header(logic [31:0] header, logic [7:0] hec, int gap);
-    logic [7:0] payload[48];
-    payload[0] = 8'(cells_sent >> 8);
-    payload[1] = 8'(cells_sent);
-    for (int k = 2; k < 48; k++) payload[k] = 8'($urandom);
-    phy.push_cell(header, hec, payload, gap);
-    cells_sent++;
-  endfunction
-
-  // Table indices are ints, of which the table's index width is used.
-  // verilator lint_off UNUSEDSIGNAL
-  // A cell on a connection (valid or not): clp, pt and gfc random unless given.
-  function automatic void push_conn_cell(int index, int clp, int gap);
-    conn_t c = conns[index];
-    logic [31:0] h = header_of(
-        c.vpi, c.vci, 3'($urandom), clp < 0 ? 1'($urandom) : 1'(clp), 4'($urandom)
-    );
-    push_header(h, hec_of(h), gap);
-  endfunction
-
-  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------- APB
   // The model judges every response; the bench keeps the longest wait it saw.
@@ -416,7 +352,7 @@ module ucs_ipc_tb #(
     apb_access(1'b0, addr, 32'h0, value);
   endtask
 
-  task automatic write_entry(int index, conn_t c);
+  task automatic write_entry(int index, ipc_conn_t c);
     reg_write(RegTblAddr, index);
     reg_write(RegTblData0, {c.dest, c.vpi, c.vci});
     reg_write(RegTblData1, {c.valid, 2'b00, c.prio, c.ovpi, c.ovci});
@@ -426,11 +362,11 @@ module ucs_ipc_tb #(
   task automatic write_table(int valid_pct);
     reg_write(RegTblAddr, 0);
     for (int index = 0; index < TblEntries; index++) begin
-      conns[index] = random_conn(index, $urandom_range(0, 99) < valid_pct);
-      reg_write(RegTblData0, {conns[index].dest, conns[index].vpi, conns[index].vci});
-      reg_write(RegTblData1, {
-                conns[index].valid, 2'b00, conns[index].prio, conns[index].ovpi, conns[index].ovci
-                });
+      ipc_conn_t c;
+      c = random_conn(index, $urandom_range(0, 99) < valid_pct);
+      builder.conns[index] = c;
+      reg_write(RegTblData0, {c.dest, c.vpi, c.vci});
+      reg_write(RegTblData1, {c.valid, 2'b00, c.prio, c.ovpi, c.ovci});
     end
   endtask
 
@@ -586,7 +522,7 @@ module ucs_ipc_tb #(
   function automatic void print_metrics();
     $display("METRIC ipc_clk_edges_compared %0d", edges_compared);
     $display("METRIC ipc_line_edges_compared %0d", enb_checked);
-    $display("METRIC ipc_cells_sent %0d", cells_sent);
+    $display("METRIC ipc_cells_sent %0d", builder.cells_sent);
     $display("METRIC ipc_phy_back_to_back %0d", phy.back_to_back);
     $display("METRIC ipc_frames %0d", frames);
     $display("METRIC ipc_launches %0d", model.launched_cells.size());
@@ -815,70 +751,45 @@ module ucs_ipc_tb #(
   endtask
 
   // ---------------------------------------------------------------- stimulus helpers
-  int hits_sent = 0, misses_sent = 0, unassigned_sent = 0, hec_bad_sent = 0;
+  // The builder makes each entry; these hand it to the PHY model. A call site draws its
+  // random arguments as for any module function, the builder draws the rest.
+  function automatic ipc_conn_t random_conn(int index, bit valid);
+    return builder.random_conn(index, valid);
+  endfunction
 
-  // A valid connection's index (the table must have one).
   function automatic int valid_index(int want_prio);
-    int index;
-    for (int tries = 0; tries < 10000; tries++) begin
-      index = $urandom_range(0, TblEntries - 1);
-      if (conns[index].valid && (want_prio < 0 || int'(conns[index].prio) == want_prio))
-        return index;
-    end
-    return 0;
+    return builder.valid_index(want_prio);
+  endfunction
+
+  function automatic void push_conn_cell(int index, int clp, int gap);
+    builder.push_conn_cell(index, clp);
+    phy.push_words(builder.words, gap);
   endfunction
 
   function automatic void push_hit(int want_prio, int clp, int gap);
-    push_conn_cell(valid_index(want_prio), clp, gap);
-    hits_sent++;
+    builder.push_hit(want_prio, clp);
+    phy.push_words(builder.words, gap);
   endfunction
 
-  // Table indices are ints, of which the table's index width is used.
-  // verilator lint_off UNUSEDSIGNAL
-  // A miss: an invalid entry, or a valid entry's index with other high VPI or VCI bits.
   function automatic void push_miss(int gap);
-    int index = $urandom_range(0, TblEntries - 1);
-    conn_t c = conns[index];
-    logic [31:0] h;
-    if (c.valid) c.vci = c.vci ^ 16'h8000;  // the index bits stay, the match fails
-    h = header_of(c.vpi, c.vci, 3'($urandom), 1'($urandom), 4'($urandom));
-    if ((h & 32'hFFFF_FFFE) == 0) h[10] = 1'b1;
-    push_header(h, hec_of(h), gap);
-    misses_sent++;
+    builder.push_miss();
+    phy.push_words(builder.words, gap);
   endfunction
 
   function automatic void push_unassigned(bit clp, int gap);
-    logic [31:0] h = {31'h0, clp};
-    push_header(h, hec_of(h), gap);
-    unassigned_sent++;
+    builder.push_unassigned(clp);
+    phy.push_words(builder.words, gap);
   endfunction
 
-  // A hit cell with the given bits of the 40-bit header code word flipped; returns 1 when the
-  // received word has a single-bit error's syndrome (found by trying every bit).
   function automatic bit push_errored(int index, int bit_a, int bit_b, int gap);
-    conn_t c = conns[index];
-    logic [31:0] h = header_of(c.vpi, c.vci, 3'($urandom), 1'($urandom), 4'($urandom));
-    logic [39:0] word = {h, hec_of(h)};
-    if (bit_a >= 0) word[bit_a] = !word[bit_a];
-    if (bit_b >= 0) word[bit_b] = !word[bit_b];
-    push_header(word[39:8], word[7:0], gap);
-    hec_bad_sent++;
-    return single_bit_error(word) >= 0;
+    bit single = builder.push_errored(index, bit_a, bit_b);
+    phy.push_words(builder.words, gap);
+    return single;
   endfunction
 
-  // verilator lint_on UNUSEDSIGNAL
-
-  // An entry of any length from a start flag (short below 53, long above).
   function automatic void push_length(int octets, bit with_soc, int gap);
-    logic [8:0] words[$];
-    conn_t c = conns[valid_index(-1)];
-    logic [31:0] h = header_of(c.vpi, c.vci, 3'h0, 1'b0, 4'h0);
-    logic [7:0] hec = hec_of(h);
-    for (int k = 0; k < octets; k++) begin
-      logic [7:0] value = k < 4 ? h[31-8*k-:8] : (k == 4 ? hec : 8'($urandom));
-      words.push_back({with_soc && k == 0, value});
-    end
-    phy.push_words(words, gap);
+    builder.push_length(octets, with_soc);
+    phy.push_words(builder.words, gap);
   endfunction
 
   // Until the PHY, the crossing, the pipeline and the queues are empty and nothing is in
@@ -1033,9 +944,9 @@ module ucs_ipc_tb #(
       push_conn_cell(index, 0, 0);
       push_conn_cell(index, 0, 0);
       wait_clk($urandom_range(0, 600));
-      conns[index] = random_conn(index, $urandom_range(0, 3) != 0);
+      builder.conns[index] = random_conn(index, $urandom_range(0, 3) != 0);
       // keep the index's VPI and VCI so that the cells still in flight meet the new entry
-      write_entry(index, conns[index]);
+      write_entry(index, builder.conns[index]);
       cover_hits[CV_TABLE_WRITE_LIVE]++;
       push_conn_cell(index, 0, 0);
     end
@@ -1046,9 +957,9 @@ module ucs_ipc_tb #(
       int index = valid_index(-1);
       for (int n = 0; n < 40; n++) push_conn_cell(index, 0, 0);
       while (!phy.idle()) begin
-        conns[index].valid = !conns[index].valid;
-        conns[index].dest  = 4'($urandom);
-        write_entry(index, conns[index]);
+        builder.conns[index].valid = !builder.conns[index].valid;
+        builder.conns[index].dest  = 4'($urandom);
+        write_entry(index, builder.conns[index]);
       end
     end
     wait_drain();
@@ -1357,11 +1268,11 @@ module ucs_ipc_tb #(
       fail($sformatf("%0d line resets seen by the model, %0d made", model.n_line_resets, resets_done
            ));
     // a line reset loses at most the cell being received and the one deciding in the crossing
-    if (cells_sent - int'(model.regs.cnt[CntDelivered]) > 2 * resets_done)
+    if (builder.cells_sent - int'(model.regs.cnt[CntDelivered]) > 2 * resets_done)
       fail($sformatf(
            "%0d of %0d cells delivered across %0d line resets",
            model.regs.cnt[CntDelivered],
-           cells_sent,
+           builder.cells_sent,
            resets_done
            ));
     require(CV_DELIVERED);
@@ -1698,8 +1609,8 @@ module ucs_ipc_tb #(
       else push_hit(-1, 1, gap);
       if ($urandom_range(0, 9) == 0) begin
         int index = valid_index(-1);
-        conns[index] = random_conn(index, $urandom_range(0, 3) != 0);
-        write_entry(index, conns[index]);
+        builder.conns[index] = random_conn(index, $urandom_range(0, 3) != 0);
+        write_entry(index, builder.conns[index]);
       end
       if ($urandom_range(0, 4) == 0) random_reads(2);
       while (phy.len_q.size() > 8) @(negedge clk);

@@ -1,6 +1,7 @@
-// Bench pieces of the input port controller's benches that do not depend on the controller:
-// ATM header checks of ITU-T I.432 computed independently, per-frame acknowledgement patterns,
-// and receivers of fabric cells on an input link (routing byte first) or an output link (tag).
+// Bench pieces of the input port controller's benches: ATM header checks of ITU-T I.432
+// computed independently, the block bench's connections and cells, per-frame acknowledgement
+// patterns, and receivers of fabric cells on an input link (routing byte first) or an output
+// link (tag).
 package ucs_ipc_tb_pkg;
 
   localparam logic [7:0] HecPoly = 8'h07;  // x^8 + x^2 + x + 1, the x^8 term implied
@@ -10,46 +11,211 @@ package ucs_ipc_tb_pkg;
   localparam int LinkCellBytes = 57;  // routing byte .. CRC
   localparam int DeliveredBytes = 54;  // tag .. CRC, what an element delivers
 
-  // Bit-serial CRC-8 step, MSB first, from the generator polynomial.
-  function automatic logic [7:0] crc8_step(logic [7:0] crc, logic [7:0] data);
-    logic feedback;
-    for (int bit_no = 7; bit_no >= 0; bit_no--) begin
-      feedback = crc[7] ^ data[bit_no];
-      crc = {crc[6:0], 1'b0};
-      if (feedback) crc = crc ^ HecPoly;
-    end
-    return crc;
-  endfunction
+  // The checks are static methods of a class: the simulator emits a class method once, but
+  // copies a package function, its loops unrolled, into every caller (a single-bit error
+  // search is 40 header checks of 32 CRC steps each).
+  // verilator lint_off DECLFILENAME
+  class ucs_ipc_hec;
+    // verilator lint_on DECLFILENAME
 
-  function automatic logic [7:0] hec_of(logic [31:0] header);
-    logic [7:0] crc = 8'h00;
-    for (int octet = 0; octet < 4; octet++) crc = crc8_step(crc, header[31-8*octet-:8]);
-    return crc ^ HecCoset;
-  endfunction
+    // Bit-serial CRC-8 step, MSB first, from the generator polynomial.
+    static function logic [7:0] crc8_step(logic [7:0] crc, logic [7:0] data);
+      logic feedback;
+      for (int bit_no = 7; bit_no >= 0; bit_no--) begin
+        feedback = crc[7] ^ data[bit_no];
+        crc = {crc[6:0], 1'b0};
+        if (feedback) crc = crc ^ HecPoly;
+      end
+      return crc;
+    endfunction
 
-  // The 40 received header bits, octet 1 first in bits 39:32, the HEC in 7:0.
-  function automatic bit header_ok(logic [39:0] received);
-    return hec_of(received[39:8]) == received[7:0];
-  endfunction
+    static function logic [7:0] hec_of(logic [31:0] header);
+      logic [7:0] crc = 8'h00;
+      for (int octet = 0; octet < 4; octet++) crc = crc8_step(crc, header[31-8*octet-:8]);
+      return crc ^ HecCoset;
+    endfunction
 
-  // Which single bit, flipped, makes the header correct: by trying all 40 (not through a
-  // syndrome table, so that it is independent of the design's method); -1 if none does.
-  function automatic int single_bit_error(logic [39:0] received);
-    logic [39:0] trial;
-    if (header_ok(received)) return -1;
-    for (int bit_no = 0; bit_no < HeaderBits; bit_no++) begin
-      trial = received ^ (40'd1 << bit_no);
-      if (header_ok(trial)) return bit_no;
-    end
-    return -1;
-  endfunction
+    // The 40 received header bits, octet 1 first in bits 39:32, the HEC in 7:0.
+    static function bit header_ok(logic [39:0] received);
+      return hec_of(received[39:8]) == received[7:0];
+    endfunction
 
-  // Fabric link CRC over the tag and the 52 header and payload bytes.
-  function automatic logic [7:0] link_crc(logic [7:0] bytes[$]);
-    logic [7:0] crc = LinkCrcInit;
-    foreach (bytes[k]) crc = crc8_step(crc, bytes[k]);
-    return crc;
-  endfunction
+    // Which single bit, flipped, makes the header correct: by trying all 40 (not through a
+    // syndrome table, so that it is independent of the design's method); -1 if none does.
+    static function int single_bit_error(logic [39:0] received);
+      logic [39:0] trial;
+      if (header_ok(received)) return -1;
+      for (int bit_no = 0; bit_no < HeaderBits; bit_no++) begin
+        trial = received ^ (40'd1 << bit_no);
+        if (header_ok(trial)) return bit_no;
+      end
+      return -1;
+    endfunction
+
+    // Fabric link CRC over the tag and the 52 header and payload bytes.
+    static function logic [7:0] link_crc(logic [7:0] bytes[$]);
+      logic [7:0] crc = LinkCrcInit;
+      foreach (bytes[k]) crc = crc8_step(crc, bytes[k]);
+      return crc;
+    endfunction
+  endclass
+
+  // One entry of the controller's connection table as the bench programs it.
+  typedef struct {
+    logic [11:0] vpi;
+    logic [15:0] vci;
+    logic [3:0]  dest;
+    bit          prio;
+    logic [11:0] ovpi;
+    logic [15:0] ovci;
+    bit          valid;
+  } ipc_conn_t;
+
+  // The block bench's connections and the UTOPIA entries of cells on them: each push method
+  // leaves its entry's words (bit 8 the start flag) in words for the bench to hand to the PHY
+  // model. The cell builders are methods of a class because the simulator emits a class method
+  // once, but copies a module function, its loops unrolled, into every call site.
+  // verilator lint_off DECLFILENAME
+  class ucs_ipc_cell_builder;
+    // verilator lint_on DECLFILENAME
+    int hdr_format, vpi_bits, vci_bits, vpi_width, entries;
+    ipc_conn_t conns[];
+    logic [8:0] words[$];
+    // the bench reads these through a handle, some only when a run fails
+    // verilator lint_off UNUSEDSIGNAL
+    int cells_sent = 0, hits_sent = 0, misses_sent = 0, unassigned_sent = 0, hec_bad_sent = 0;
+    // verilator lint_on UNUSEDSIGNAL
+
+    function new(int hdr_format_p, int vpi_bits_p, int vci_bits_p);
+      hdr_format = hdr_format_p;
+      vpi_bits = vpi_bits_p;
+      vci_bits = vci_bits_p;
+      vpi_width = hdr_format != 0 ? 12 : 8;
+      entries = 1 << (vpi_bits + vci_bits);
+      conns = new[entries];
+    endfunction
+
+    // A connection for every index: its VPI and VCI carry the index in their low bits.
+    function ipc_conn_t random_conn(int index, bit valid);
+      ipc_conn_t c;
+      logic [4:0] bits = 5'($urandom);
+      int rest = index;
+      c.vci = 16'($urandom);
+      c.vpi = 12'($urandom) & ((12'd1 << vpi_width) - 1);
+      for (int b = 0; b < vci_bits; b++) begin
+        c.vci[b] = rest[0];
+        rest = rest >> 1;
+      end
+      for (int b = 0; b < vpi_bits; b++) begin
+        c.vpi[b] = rest[0];
+        rest = rest >> 1;
+      end
+      // never the unassigned header: a non-zero VCI above the index bits
+      if (c.vpi == 0 && c.vci == 0) c.vci[15] = 1'b1;
+      c.dest  = bits[3:0];
+      c.prio  = bits[4];
+      c.ovpi  = 12'($urandom);
+      c.ovci  = 16'($urandom);
+      c.valid = valid;
+      return c;
+    endfunction
+
+    function logic [31:0] header_of(logic [11:0] vpi, logic [15:0] vci, logic [2:0] pt, bit clp,
+                                    logic [3:0] gfc);
+      if (hdr_format != 0) return {vpi, vci, pt, clp};
+      return {gfc, vpi[7:0], vci, pt, clp};
+    endfunction
+
+    // A header on a connection with random fields, drawn in this order: GFC (UNI headers only,
+    // an NNI header has none), CLP (unless clp is 0 or 1), PT.
+    function logic [31:0] random_header(ipc_conn_t c, int clp);
+      logic [3:0] gfc = 4'h0;
+      bit clp_bit;
+      logic [2:0] pt;
+      if (hdr_format == 0) gfc = 4'($urandom);
+      clp_bit = clp < 0 ? 1'($urandom) : 1'(clp);
+      pt = 3'($urandom);
+      return header_of(c.vpi, c.vci, pt, clp_bit, gfc);
+    endfunction
+
+    // A 53-octet cell: the header (octet 1 in 31:24, with the start flag), the HEC and 48
+    // payload octets, the first two the cell's number.
+    function void cell_words(logic [31:0] header, logic [7:0] hec);
+      words.delete();
+      for (int octet = 0; octet < 4; octet++) words.push_back({octet == 0, header[31-8*octet-:8]});
+      words.push_back({1'b0, hec});
+      words.push_back({1'b0, 8'(cells_sent >> 8)});
+      words.push_back({1'b0, 8'(cells_sent)});
+      for (int k = 2; k < 48; k++) words.push_back({1'b0, 8'($urandom)});
+      cells_sent++;
+    endfunction
+
+    // A valid connection's index (the table must have one).
+    function int valid_index(int want_prio);
+      int index;
+      for (int tries = 0; tries < 10000; tries++) begin
+        index = $urandom_range(0, entries - 1);
+        if (conns[index].valid && (want_prio < 0 || int'(conns[index].prio) == want_prio))
+          return index;
+      end
+      return 0;
+    endfunction
+
+    // A cell on a connection (valid or not): clp, pt and gfc random unless given.
+    function void push_conn_cell(int index, int clp);
+      ipc_conn_t c = conns[index];
+      logic [31:0] h = random_header(c, clp);
+      cell_words(h, ucs_ipc_hec::hec_of(h));
+    endfunction
+
+    function void push_hit(int want_prio, int clp);
+      push_conn_cell(valid_index(want_prio), clp);
+      hits_sent++;
+    endfunction
+
+    // A miss: an invalid entry, or a valid entry's index with other high VPI or VCI bits.
+    function void push_miss();
+      int index = $urandom_range(0, entries - 1);
+      ipc_conn_t c = conns[index];
+      logic [31:0] h;
+      if (c.valid) c.vci = c.vci ^ 16'h8000;  // the index bits stay, the match fails
+      h = random_header(c, -1);
+      if ((h & 32'hFFFF_FFFE) == 0) h[10] = 1'b1;
+      cell_words(h, ucs_ipc_hec::hec_of(h));
+      misses_sent++;
+    endfunction
+
+    function void push_unassigned(bit clp);
+      logic [31:0] h = {31'h0, clp};
+      cell_words(h, ucs_ipc_hec::hec_of(h));
+      unassigned_sent++;
+    endfunction
+
+    // A hit cell with the given bits of the 40-bit header code word flipped; returns 1 when
+    // the received word has a single-bit error's syndrome (found by trying every bit).
+    function bit push_errored(int index, int bit_a, int bit_b);
+      ipc_conn_t c = conns[index];
+      logic [31:0] h = random_header(c, -1);
+      logic [39:0] word = {h, ucs_ipc_hec::hec_of(h)};
+      if (bit_a >= 0) word[bit_a] = !word[bit_a];
+      if (bit_b >= 0) word[bit_b] = !word[bit_b];
+      cell_words(word[39:8], word[7:0]);
+      hec_bad_sent++;
+      return ucs_ipc_hec::single_bit_error(word) >= 0;
+    endfunction
+
+    // An entry of any length from a start flag (short below 53, long above).
+    function void push_length(int octets, bit with_soc);
+      ipc_conn_t c = conns[valid_index(-1)];
+      logic [31:0] h = header_of(c.vpi, c.vci, 3'h0, 1'b0, 4'h0);
+      logic [7:0] hec = ucs_ipc_hec::hec_of(h);
+      words.delete();
+      for (int k = 0; k < octets; k++) begin
+        logic [7:0] value = k < 4 ? h[31-8*k-:8] : (k == 4 ? hec : 8'($urandom));
+        words.push_back({with_soc && k == 0, value});
+      end
+    endfunction
+  endclass
 
   // Acknowledgement level per frame: always, never, K of every M frames, random with a
   // probability, or an explicit list of levels (then repeated).
@@ -137,7 +303,7 @@ package ucs_ipc_tb_pkg;
       covered.push_back(cur.tag);
       foreach (cur.data[k]) covered.push_back(cur.data[k]);
       cur.complete = complete;
-      cur.crc_ok   = complete && link_crc(covered) == cur.crc;
+      cur.crc_ok   = complete && ucs_ipc_hec::link_crc(covered) == cur.crc;
       cells.push_back(cur);
       in_cell = 0;
       count   = 0;
@@ -200,7 +366,7 @@ package ucs_ipc_tb_pkg;
       covered.push_back(cur.tag);
       foreach (cur.data[k]) covered.push_back(cur.data[k]);
       cur.complete = complete;
-      cur.crc_ok   = complete && link_crc(covered) == cur.crc;
+      cur.crc_ok   = complete && ucs_ipc_hec::link_crc(covered) == cur.crc;
       if (complete && !cur.crc_ok) crc_errors++;
       cells.push_back(cur);
       in_cell = 0;
