@@ -496,10 +496,13 @@ module ucs_bringup_tb;
   endfunction
 
   // ---------------------------------------------------------------- test plans
+  // Loops marked unroll_disable stay loops in the simulator: unrolled by Verilator, the plan's
+  // nested loops over every pair of streams made most of the bench's generated C++.
   // The int arguments below index arrays of Links entries: their upper bits are unused by
   // design
   // verilator lint_off UNUSEDSIGNAL
   function automatic void streams_off();
+    /*verilator unroll_disable*/
     for (int s = 0; s < Links; s++) begin
       stream_on[s] = 1'b0;
       stream_dest_mode[s] = DestFixed;
@@ -535,6 +538,7 @@ module ucs_bringup_tb;
   endfunction
 
   function automatic void bounds_of_fixed_flows();
+    /*verilator unroll_disable*/
     for (int s = 0; s < Links; s++) begin
       int q;
       int front_mates;
@@ -545,12 +549,14 @@ module ucs_bringup_tb;
       front_mates = 0;
       back_mates = 0;
       unbounded = 1'b0;
+      /*verilator unroll_disable*/
       for (int o = 0; o < Links; o++) begin
         bit same_front_output;
         bit same_dest;
         if (!stream_on[o] || o == s || !can_beat(o, s)) continue;
         same_front_output = 1'b0;
         same_dest = 1'b0;
+        /*verilator unroll_disable*/
         for (int d = 0; d < Links; d++) begin
           bit reaches;
           reaches = (stream_dest_mode[o] == DestFixed) ? (stream_dest[o] == d) : stream_mask[o][d];
@@ -571,20 +577,25 @@ module ucs_bringup_tb;
         // front only: no equal flow of another front to the destination of a front mate
         bit clean;
         clean = 1'b1;
-        for (int o = 0; o < Links; o++)
-        for (int m = 0; m < Links; m++)
-        if (stream_on[o] && stream_on[m] && o / 4 != s / 4 && m / 4 == s / 4 && m != s &&
-            stream_dest_mode[m] == DestFixed && stream_dest[m] / 4 == q / 4 &&
-            (stream_dest_mode[o] != DestFixed ? stream_mask[o][stream_dest[m]] :
-             stream_dest[o] == stream_dest[m]))
-          clean = 1'b0;
+        /*verilator unroll_disable*/
+        for (int o = 0; o < Links; o++) begin
+          /*verilator unroll_disable*/
+          for (int m = 0; m < Links; m++)
+          if (stream_on[o] && stream_on[m] && o / 4 != s / 4 && m / 4 == s / 4 && m != s &&
+              stream_dest_mode[m] == DestFixed && stream_dest[m] / 4 == q / 4 &&
+              (stream_dest_mode[o] != DestFixed ? stream_mask[o][stream_dest[m]] :
+               stream_dest[o] == stream_dest[m]))
+            clean = 1'b0;
+        end
         if (clean) bound[s][q] = longint'(front_mates);
       end else if (front_mates == 0) begin
         // back only: each contender the only flow of its front towards this back
         bit clean;
         clean = 1'b1;
+        /*verilator unroll_disable*/
         for (int o = 0; o < Links; o++) begin
           if (!stream_on[o] || stream_dest_mode[o] != DestFixed || stream_dest[o] != q) continue;
+          /*verilator unroll_disable*/
           for (int m = 0; m < Links; m++) begin
             bit reaches_back;
             reaches_back = 1'b0;
@@ -612,6 +623,7 @@ module ucs_bringup_tb;
     int perm[Links];
     all_mask = 16'hFFFF;
     streams_off();
+    /*verilator unroll_disable*/
     for (int q = 0; q < Links; q++) begin
       ack_mode[q] = AckAlways;
       ack_k[q] = 1;
@@ -623,17 +635,20 @@ module ucs_bringup_tb;
       // every stream to random destinations over all outputs, priorities mixed by high_pct
       "uniform": for (int s = 0; s < Links; s++) stream_random(s, all_mask);
       // every stream incrementing over a random mask of at least two destinations
-      "incr":
-      for (int s = 0; s < Links; s++) begin
-        stream_random(s, 16'($urandom_range(1, 'hFFFF)) | (16'h1 << $urandom_range(0, 15
-                      )) | (16'h1 << $urandom_range(0, 15)));
-        stream_dest_mode[s] = DestIncr;
-        incr_ptr[s] = Links - 1;
+      "incr": begin
+        /*verilator unroll_disable*/
+        for (int s = 0; s < Links; s++) begin
+          stream_random(s, 16'($urandom_range(1, 'hFFFF)) | (16'h1 << $urandom_range(0, 15
+                        )) | (16'h1 << $urandom_range(0, 15)));
+          stream_dest_mode[s] = DestIncr;
+          incr_ptr[s] = Links - 1;
+        end
       end
       // a random permutation
       "perm": begin
         for (int s = 0; s < Links; s++) perm[s] = s;
         perm.shuffle();
+        /*verilator unroll_disable*/
         for (int s = 0; s < Links; s++) stream_fixed(s, perm[s], $urandom_range(0, 99) < high_pct);
       end
       // no contention anywhere; the faults at random load, so that some links are idle in the
@@ -642,12 +657,16 @@ module ucs_bringup_tb;
       for (int s = 0; s < Links; s++) stream_fixed(s, latin_dest(s), 1'b0);
       // the four inputs of front 0 onto one output, every other input elsewhere at random
       "hotspot_front": begin
+        /*verilator unroll_disable*/
         for (int s = 0; s < 4; s++) stream_fixed(s, hot_dest, 1'b0);
+        /*verilator unroll_disable*/
         for (int s = 4; s < Links; s++) stream_random(s, all_mask & ~(16'h1 << hot_dest));
       end
       // one input of each front onto one output; the others away from its back element
       "hotspot_back": begin
+        /*verilator unroll_disable*/
         for (int f = 0; f < 4; f++) stream_fixed(4 * f + (f + 1) % 4, hot_dest, 1'b0);
+        /*verilator unroll_disable*/
         for (int s = 0; s < Links; s++)
         if (!stream_on[s]) stream_random(s, all_mask & ~(16'hF << (4 * (hot_dest / 4))));
       end
@@ -655,6 +674,7 @@ module ucs_bringup_tb;
       "hotspot_all": for (int s = 0; s < Links; s++) stream_fixed(s, hot_dest, 1'b0);
       // one high-priority flow, every other stream low priority over all outputs
       "prio": begin
+        /*verilator unroll_disable*/
         for (int s = 0; s < Links; s++) stream_random(s, all_mask);
         for (int s = 0; s < Links; s++) stream_prio_random[s] = 1'b0;
         stream_fixed(2, 13, 1'b1);
@@ -669,21 +689,29 @@ module ucs_bringup_tb;
     if (test_name == "ack_km" || test_name == "ack_random") test_ack = test_name;
     // a negative level costs a contending flow its turn: with contention and a pattern the
     // specification gives no bound
-    if (test_ack != "")
-      for (int s = 0; s < Links; s++)
-      for (int q = 0; q < Links; q++) if (bound[s][q] > 0) bound[s][q] = NoBound;
-    if (test_ack == "ack_km")
+    if (test_ack != "") begin
+      /*verilator unroll_disable*/
+      for (int s = 0; s < Links; s++) begin
+        /*verilator unroll_disable*/
+        for (int q = 0; q < Links; q++) if (bound[s][q] > 0) bound[s][q] = NoBound;
+      end
+    end
+    if (test_ack == "ack_km") begin
+      /*verilator unroll_disable*/
       for (int q = 0; q < Links; q++) begin
         ack_mode[q] = AckKm;
         ack_k[q] = 2;
         ack_m[q] = 3;
       end
-    if (test_ack == "ack_random")
+    end
+    if (test_ack == "ack_random") begin
+      /*verilator unroll_disable*/
       for (int q = 0; q < Links; q++) begin
         ack_mode[q] = AckRandom;
         ack_p[q] = 8'($urandom_range('h60, 'hE0));
         ack_seed[q] = 31'($urandom_range(1, 32'h7FFF_FFFF));
       end
+    end
   endfunction
 
   // ---------------------------------------------------------------- configuration
@@ -871,6 +899,7 @@ module ucs_bringup_tb;
     total_delivered = 0;
     for (int q = 0; q < Links; q++) begin
       sys.read_counters(TckSlave, link_addr(q, 12'h000), NumCounters, values);
+      /*verilator unroll_disable*/
       for (int c = 0; c < NumCounters; c++) begin
         sys.expect_value(32'(values[c]), model.counts[q][c], "checker", $sformatf(
                          "link %0d %s", q, CounterName[c]));
@@ -880,6 +909,7 @@ module ucs_bringup_tb;
       end
       total_good += model.counts[q][CntGood];
       if (model.counts[q][CntNack] != 0) status[TckStatusNack] = 1'b1;
+      /*verilator unroll_disable*/
       for (int cls = 1; cls <= ClassStray; cls++)
       if (model.counts[q][ClassCounter[cls]] != 0) status[cls-1] = 1'b1;
       sys.reg_expect(TckSlave, link_addr(q, TCK_LAT_COUNT), model.lat_count[q], "checker",
@@ -929,8 +959,10 @@ module ucs_bringup_tb;
       total_lost   = 0;
       other_errors = 0;
       for (int s = 0; s < Links; s++) total_drops += dropped[s];
+      /*verilator unroll_disable*/
       for (int q = 0; q < Links; q++) begin
         total_lost += model.counts[q][CntLost];
+        /*verilator unroll_disable*/
         for (int c = CntTrunc; c < NumCounters; c++)
         if (c != CntGap && c != CntLost) other_errors += model.counts[q][c];
       end
@@ -999,22 +1031,24 @@ module ucs_bringup_tb;
     longint bounded;
     reached = 0;
     bounded = 0;
-    for (int s = 0; s < Links; s++)
-    for (int q = 0; q < Links; q++) begin
-      if (bound[s][q] == NoBound || flow_delivered[s][q] == 0) continue;
-      bounded++;
-      // a negative acknowledgement adds a frame per negative level met
-      sys.check(flow_lat_max[s][q] <= bound[s][q] + longest_negative[q], "latency", $sformatf(
-                "flow %0d to %0d: latency %0d frames, the bound is %0d (+%0d negative frames)",
-                s,
-                q,
-                flow_lat_max[s][q],
-                bound[s][q],
-                longest_negative[q]
-                ));
-      if (flow_lat_max[s][q] == bound[s][q] + longest_negative[q]) reached++;
-      sys.metric($sformatf("flow_%0d_%0d_latency_max", s, q), flow_lat_max[s][q]);
-      sys.metric($sformatf("flow_%0d_%0d_bound", s, q), bound[s][q] + longest_negative[q]);
+    for (int s = 0; s < Links; s++) begin
+      /*verilator unroll_disable*/
+      for (int q = 0; q < Links; q++) begin
+        if (bound[s][q] == NoBound || flow_delivered[s][q] == 0) continue;
+        bounded++;
+        // a negative acknowledgement adds a frame per negative level met
+        sys.check(flow_lat_max[s][q] <= bound[s][q] + longest_negative[q], "latency", $sformatf(
+                  "flow %0d to %0d: latency %0d frames, the bound is %0d (+%0d negative frames)",
+                  s,
+                  q,
+                  flow_lat_max[s][q],
+                  bound[s][q],
+                  longest_negative[q]
+                  ));
+        if (flow_lat_max[s][q] == bound[s][q] + longest_negative[q]) reached++;
+        sys.metric($sformatf("flow_%0d_%0d_latency_max", s, q), flow_lat_max[s][q]);
+        sys.metric($sformatf("flow_%0d_%0d_bound", s, q), bound[s][q] + longest_negative[q]);
+      end
     end
     sys.metric("bounded_flows", bounded);
     // where every flow has a fixed destination, the bound is checked on some of them at least
@@ -1100,6 +1134,7 @@ module ucs_bringup_tb;
     arrivals = new(Links, frame_len, Launch);
     lat_prio[0] = new();
     lat_prio[1] = new();
+    /*verilator unroll_disable*/
     for (int k = 0; k < Links; k++) begin
       in_watch[k] = new();
       out_watch[k] = new(RxOffset);
@@ -1114,6 +1149,7 @@ module ucs_bringup_tb;
       delivered[k] = 0;
       dropped[k] = 0;
       nacked_out[k] = 0;
+      /*verilator unroll_disable*/
       for (int q = 0; q < Links; q++) begin
         flow_next[k][q] = 0;
         flow_lat_max[k][q] = 0;
@@ -1159,6 +1195,7 @@ module ucs_bringup_tb;
     // no interrupt was enabled
     sys.check_no_irq();
     report();
+    /*verilator unroll_disable*/
     for (int q = 0; q < Links; q++)
     sys.check(!chk_watch[q].in_cell && !out_watch[q].in_cell, "bench",
               "a cell still open at the end");

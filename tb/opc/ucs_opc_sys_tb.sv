@@ -206,6 +206,7 @@ module ucs_opc_sys_tb;
           end
           want = expected[port][0];
           expected[port].delete(0);
+          /*verilator unroll_disable*/
           foreach (want[k])
           if (got[k] !== want[k]) begin
             fail($sformatf(
@@ -246,6 +247,8 @@ module ucs_opc_sys_tb;
   );
 
   // ---------------------------------------------------------------- cell sources
+  // Loops marked unroll_disable stay loops in the simulator: unrolled by Verilator, each port's
+  // copy of the per-edge bookkeeping (with its cell and HEC computation) added to the C++.
   bit src_has[Ports];
   int src_release[Ports];
   logic [7:0] src_bytes[Ports][DataBytes];
@@ -271,6 +274,7 @@ module ucs_opc_sys_tb;
     src_bytes[port][1] = seq_id[15:8];
     src_bytes[port][2] = seq_id[7:0];
     src_bytes[port][3] = 8'($urandom);
+    /*verilator unroll_disable*/
     for (int k = 4; k < DataBytes; k++) src_bytes[port][k] = 8'($urandom);
     seq_no[port]++;
     offered++;
@@ -281,9 +285,11 @@ module ucs_opc_sys_tb;
   function automatic atm_cell_t atm_of(int port);
     // verilator lint_on UNUSEDSIGNAL
     atm_cell_t atm;
+    /*verilator unroll_disable*/
     for (int k = 0; k < 4; k++) atm[k] = src_bytes[port][k];
     atm[4] = hec_by_division({src_bytes[port][0], src_bytes[port][1], src_bytes[port][2],
                               src_bytes[port][3]});
+    /*verilator unroll_disable*/
     for (int k = 4; k < DataBytes; k++) atm[k+1] = src_bytes[port][k];
     return atm;
   endfunction
@@ -293,6 +299,7 @@ module ucs_opc_sys_tb;
   function automatic void watch_transmitters();
     attempt_t rec;
     attempt_t done[$];
+    /*verilator unroll_disable*/
     for (int port = 0; port < Ports; port++) begin
       if (delivered[port] || retry[port] || dropped[port]) begin
         if (attempts[port].size() == 0) begin
@@ -332,6 +339,7 @@ module ucs_opc_sys_tb;
   int to_next_fs = 0;
   bit frames_on = 0;
   function automatic void drive();
+    /*verilator unroll_disable*/
     for (int port = 0; port < Ports; port++) begin
       if (src_release[port] > 0) begin
         src_release[port]--;
@@ -365,6 +373,7 @@ module ucs_opc_sys_tb;
     if (!$value$plusargs("max_edges=%d", edge_budget)) edge_budget = DefaultEdgeBudget;
     process::self().srandom(seed);
     if (FrameLen < CellBytes) finish_test(0, "frames too short for a fabric cell");
+    /*verilator unroll_disable*/
     for (int port = 0; port < Ports; port++) begin
       cell_data[port] = 8'h00;
       cell_dest[port] = 4'd0;
@@ -390,6 +399,7 @@ module ucs_opc_sys_tb;
       @(negedge clk);
       edge_no++;
       watch_transmitters();
+      /*verilator unroll_disable*/
       for (int port = 0; port < Ports; port++) begin
         rd_en_hist[port][2]  = rd_en_hist[port][1];
         rd_en_hist[port][1]  = rd_en_hist[port][0];
@@ -413,6 +423,7 @@ module ucs_opc_sys_tb;
     repeat (200) @(negedge clk);
     read_go = 1;
     for (int port = 0; port < Ports; port++) wait (read_done[port]);
+    /*verilator unroll_disable*/
     for (int port = 0; port < Ports; port++) begin
       if (int'(reg_accepted[port]) != delivered_to[port] ||
           int'(reg_tx_cells[port]) != delivered_to[port])
@@ -438,6 +449,7 @@ module ucs_opc_sys_tb;
     end
     begin
       automatic int refused = 0, full = 0;
+      /*verilator unroll_disable*/
       for (int port = 0; port < Ports; port++) begin
         refused += int'(reg_refused[port]);
         if (reg_status[port][StFull]) full++;
