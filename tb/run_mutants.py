@@ -192,8 +192,16 @@ def run_baseline(rows, build_dir, configs, runs, pool):
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build", type=pathlib.Path, default=ROOT / "build/mutants")
+    ap.add_argument("--ccache", type=pathlib.Path, help="the compiler cache (default: ccache in the build folder)")
+    # One worker per core: a worker keeps one to one and a half cores busy (verilation and runs
+    # are single-threaded, a build runs two compile jobs), and a fabric build's compiler, which
+    # peaks near 2.2 GB, still fits eight times in memory.
+    ap.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                    help="workers (default: the cores this process may use)")
     ap.add_argument("ids", nargs="*")
     args = ap.parse_args()
+    if args.jobs < 1:
+        ap.error("--jobs must be at least 1")
     build_dir = args.build.resolve()
     table = read_table()
     if not args.ids and (len(table) != ROWS or sum(r["cls"] == "control" for r in table) != CONTROL_ROWS):
@@ -202,10 +210,11 @@ def main():
     if not rows:
         sys.exit("no mutant rows")
     configs = rt.read_configs()
+    cache_start = rt.use_ccache((args.ccache or build_dir / "ccache").resolve(), build_dir)
+    if cache_start is None:
+        sys.exit("ccache not found: every build compiles through it")
     copies = {r["id"]: prepare(r, build_dir, configs) for r in rows}
-    # The cores this process may use (taskset), halved: each Verilator build runs two compile jobs.
-    jobs = max(1, len(os.sched_getaffinity(0)) // 2)
-    with cf.ThreadPoolExecutor(max_workers=jobs) as pool:
+    with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Longest first: the eqy proofs start at once, the fabric builds before the element ones.
         proofs = {r["id"]: pool.submit(prove, r, *copies[r["id"]], build_dir, configs)
                   for r in rows if r["checkers"] == "equivalent"}
@@ -216,6 +225,7 @@ def main():
             lambda rm: judge(rm[0], rm[1], *copies[rm[0]["id"]], build_dir, configs, baseline), sims)))
         for key, proof in proofs.items():
             done.update({(key, m): proof.result() for m in MODES})
+    rt.ccache_report(cache_start, build_dir / "ccache.log")
     ok = True
     for mode in MODES:
         counts = dict.fromkeys(("killed", "equivalent", "waived", "survived", "error"), 0)

@@ -17,6 +17,10 @@ CXX_O0 = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
 # keep every other warning fatal.
 SIM_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
              "-Wno-lint", "-Wno-style", "-O2"]
+# Every C++ compile goes through ccache, kept in the build folder: the Verilator runtime library
+# (the same for every build of one flag set) and the C++ files that a patched copy or a mutant
+# leaves unchanged are then compiled once. The cap keeps a long-lived build folder to a few GB.
+CCACHE_MAX_SIZE = "4G"
 WALL_LIMIT_S = 900  # a run past this is recorded as a failure (wall-clock time-out), never a pass
 FAIL_MARKS = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
 # Toggle points: Verilator 5 keeps a 0->1 and a 1->0 count for every bit of every signal.
@@ -63,6 +67,61 @@ def config_files():
     for pattern in CONFIG_FILES:
         files += sorted(ROOT.glob(pattern))
     return files
+
+
+def list_files(flist):
+    """The source files that a file list and the lists it nests name (include folders aside); a
+    missing file is left to the build to report."""
+    if not (ROOT / flist).is_file():
+        return []
+    files = []
+    for item in read_lines(ROOT / flist):
+        if item.startswith("-f "):
+            files += list_files(item[3:].strip())
+        elif not item.startswith(("+", "-", "//")) and (ROOT / item).is_file():
+            files.append(ROOT / item)
+    return files
+
+
+def build_cost(bench):
+    """Estimated build time, known before building, to start the longest builds first: the bytes
+    of the bench's sources, doubled for a bench flagged cxx=O0 (the flag marks the benches whose
+    generated C++ is largest; unoptimised, it still compiles longest)."""
+    files = {f for key in ("rtl_f", "tb_f", "chk_f") for f in list_files(bench[key])}
+    return sum(f.stat().st_size for f in files) * (2 if bench["cxx"] else 1)
+
+
+def use_ccache(cache_dir, build_dir):
+    """Sends the C++ compiles of every later build through ccache with its cache in cache_dir;
+    returns the cache's counters now, or None when ccache is missing."""
+    if shutil.which("ccache") is None:
+        return None
+    os.environ.pop("CCACHE_DISABLE", None)
+    os.environ.update({
+        "OBJCACHE": "ccache",  # Verilator's makefile puts it in front of every compile
+        "CCACHE_DIR": str(cache_dir),  # nothing under HOME: an empty HOME works
+        "CCACHE_MAXSIZE": CCACHE_MAX_SIZE,
+        # Patched copies and object folders sit at different paths under the build folder:
+        # hash those paths relative to the compile's folder, and not the folder itself.
+        "CCACHE_BASEDIR": str(build_dir),
+        "CCACHE_NOHASHDIR": "1"})
+    return ccache_counts()
+
+
+def ccache_counts():
+    out = subprocess.run(["ccache", "--print-stats"], capture_output=True, text=True, check=True).stdout
+    return {key: int(value) for key, value in (line.split("\t") for line in out.splitlines())}
+
+
+def ccache_report(before, log):
+    """Writes this run's hits and misses to log, and prints them: the difference of the cache's
+    counters (another runner sharing the cache moves them too), then ccache's own statistics."""
+    now = ccache_counts()
+    hits = sum(now[k] - before.get(k, 0) for k in ("direct_cache_hit", "preprocessed_cache_hit"))
+    line = f"ccache: {hits} hits, {now['cache_miss'] - before.get('cache_miss', 0)} misses in this run"
+    stats = subprocess.run(["ccache", "--show-stats"], capture_output=True, text=True).stdout
+    pathlib.Path(log).write_text(line + "\n" + stats)
+    print(line, flush=True)
 
 
 def read_benches():
@@ -200,11 +259,17 @@ def main():
     ap.add_argument("--results", type=pathlib.Path)
     ap.add_argument("--summary", action="store_true")
     ap.add_argument("--coverage", type=pathlib.Path, help="coverage builds, data and results in DIR")
+    ap.add_argument("--ccache", type=pathlib.Path, help="the compiler cache (default: ccache in the build folder)")
+    ap.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                    help="workers (default: the cores this process may use)")
     ap.add_argument("lists", nargs="*")
     args = ap.parse_args()
+    if args.jobs < 1:
+        ap.error("--jobs must be at least 1")
     cov_data = None
     if args.coverage:
         args.coverage = args.coverage.resolve()
+        args.ccache = args.ccache or args.coverage / "ccache"
         args.build, args.results, cov_data = args.coverage / "sim", args.coverage / "results", args.coverage / "data"
         for stale in (args.results, cov_data):  # no data or result of an earlier run is counted
             shutil.rmtree(stale, ignore_errors=True)
@@ -218,6 +283,10 @@ def main():
     # Stays FAIL unless the runner gets to its end, so a crash can never leave CI green.
     record(args.results, "test.runner", "FAIL", "", "the runner did not finish", quiet=True)
     (args.results / "metrics.txt").unlink(missing_ok=True)
+    cache_start = use_ccache((args.ccache or args.build / "ccache").resolve(), args.build)
+    if cache_start is None:
+        record(args.results, "test.runner", "FAIL", "", "ccache not found: every build compiles through it")
+        sys.exit(1)
     configs = read_configs()
     entries, seen = [], set()
     ok_all = True
@@ -244,7 +313,6 @@ def main():
                             "extra": [f for f in flags if f.startswith("+")],
                             "expect_fail": next((f.split(":", 1)[1] for f in flags if f.startswith("expect=fail:")), ""),
                             "xfail": "xfail" in flags})
-    jobs = len(os.sched_getaffinity(0)) or 2  # the cores this process may use (taskset)
     needed = sorted({e["cfg"] for e in entries})
     benches = read_benches()
     unknown = {c for c in needed if c not in configs or configs[c]["bench"] not in benches}
@@ -252,7 +320,7 @@ def main():
         print(f"unknown configuration {cfg}")
     by_cfg = {c: [e for e in entries if e["cfg"] == c] for c in needed}
     runs_left = {c: len(by_cfg[c]) for c in needed}
-    # One scheduler for builds and runs, one job per core (verilation is single-threaded and
+    # One scheduler for builds and runs, one job per worker (verilation is single-threaded and
     # most companion benches' C++ is built unoptimised, so the two compile jobs of a build
     # rarely overlap). A configuration's runs go before the builds still waiting, and its
     # simulator is removed after its last run: the disk holds a few simulators at a time, not
@@ -265,10 +333,10 @@ def main():
     reported = set()
     RUN, BUILD, STOP = 0, 1, 2
 
-    def submit(priority, item):
+    def submit(priority, item, cost=0):
         with lock:
             outstanding[0] += 1
-        work.put((priority, next(order), item))
+        work.put((priority, -cost, next(order), item))
 
     def report(e, ok, log, detail=""):
         metrics = "\n".join(l for l in log.splitlines() if l.startswith("METRIC "))
@@ -287,15 +355,19 @@ def main():
             verdict["ok"] &= status != "FAIL"
 
     def build_task(cfg):
-        if cfg in unknown:
-            ok, detail = False, "unknown configuration or bench"
-        else:
-            ok, detail = build(cfg, configs[cfg], args.build, cov_data is not None)
-        for e in by_cfg[cfg]:
-            if ok:
-                submit(RUN, e)
+        try:
+            if cfg in unknown:
+                ok, detail = False, "unknown configuration or bench"
             else:
-                report(e, False, "", "build failed: " + detail)
+                ok, detail = build(cfg, configs[cfg], args.build, cov_data is not None)
+            for e in by_cfg[cfg]:
+                if ok:
+                    submit(RUN, e)
+                else:
+                    report(e, False, "", "build failed: " + detail)
+        finally:
+            for other in followers.get(cfg, []):  # the cache now holds this build's objects
+                submit(BUILD, other, cost[other])
 
     def run_task(e):
         try:
@@ -311,7 +383,7 @@ def main():
 
     def worker():
         while True:
-            priority, _, item = work.get()
+            priority, _, _, item = work.get()
             if priority == STOP:
                 return
             try:
@@ -332,15 +404,23 @@ def main():
                     outstanding[0] -= 1
                     lock.notify_all()
 
-    for cfg in needed:
-        submit(BUILD, cfg)
-    threads = [threading.Thread(target=worker, daemon=True) for _ in range(jobs)]
+    # Builds go longest first, so that no long build starts late and stretches the end of the
+    # phase. A bench's other configurations wait for its first unpatched one: built beside it,
+    # they would miss the compiler cache that it fills.
+    cost = {c: 0 if c in unknown else build_cost(benches[configs[c]["bench"]]) for c in needed}
+    by_bench = {}
+    for cfg in sorted(needed, key=lambda c: (bool(configs.get(c, {}).get("patch")), c)):
+        by_bench.setdefault(configs.get(cfg, {}).get("bench", cfg), []).append(cfg)
+    followers = {group[0]: group[1:] for group in by_bench.values()}
+    for cfg in followers:
+        submit(BUILD, cfg, cost[cfg])
+    threads = [threading.Thread(target=worker, daemon=True) for _ in range(args.jobs)]
     for th in threads:
         th.start()
     with lock:
         lock.wait_for(lambda: outstanding[0] == 0)
     for _ in threads:
-        work.put((STOP, next(order), None))
+        work.put((STOP, 0, next(order), None))
     for th in threads:
         th.join()
     ok_all = verdict["ok"]
@@ -348,6 +428,7 @@ def main():
     missing = [e["name"] for e in entries if e["name"] not in reported]
     for name in missing:
         record(args.results, name, "FAIL", "", "no result recorded (runner fault)")
+    ccache_report(cache_start, args.results / "ccache.log")
     if missing:
         sys.exit(1)
     record(args.results, "test.runner", "PASS", "")
