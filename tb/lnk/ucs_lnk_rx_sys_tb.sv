@@ -113,10 +113,17 @@ module ucs_lnk_rx_sys_tb;
   string test_name = "";
   int errors = 0;
   string first_error = "";
+  // The count and the message are kept by a function that reaches only its arguments, so that
+  // it is built once as a call: fail itself is inlined at each of its call sites, and the loops
+  // over the ports that hold most of them are unrolled.
+  function automatic void note_error(ref int count, ref string first, input string what);
+    /*verilator no_inline_task*/
+    count++;
+    if (first == "") first = what;
+    if (count <= MaxPrinted) $display("ERROR: %s", what);
+  endfunction
   function automatic void fail(string what);
-    errors++;
-    if (first_error == "") first_error = what;
-    if (errors <= MaxPrinted) $display("ERROR: %s", what);
+    note_error(errors, first_error, what);
   endfunction
   task automatic finish_test(bit passed, string reason);
     if (passed && errors == 0) begin

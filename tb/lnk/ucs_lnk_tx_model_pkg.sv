@@ -33,6 +33,7 @@ package ucs_lnk_tx_model_pkg;
 
   // Bit-serial CRC-8 step, MSB first, straight from the generator polynomial.
   function automatic logic [7:0] crc8_step(logic [7:0] crc, logic [7:0] data);
+    /*verilator no_inline_task*/  // a call, not a copy of the bit loop at every unrolled byte
     logic feedback;
     for (int bit_no = 7; bit_no >= 0; bit_no--) begin
       feedback = crc[7] ^ data[bit_no];
@@ -74,6 +75,7 @@ package ucs_lnk_tx_model_pkg;
 
   // CRC over the tag and the 52 data bytes: the byte the cell carries at index 56.
   function automatic logic [7:0] cell_crc(logic [7:0] tag, logic [7:0] data[DataBytes]);
+    /*verilator no_inline_task*/  // a call, not a copy of the bit loop at every unrolled byte
     logic [7:0] crc = crc8_step(LinkCrcInit, tag);
     foreach (data[k]) crc = crc8_step(crc, data[k]);
     return crc ^ LinkCrcXorOut;

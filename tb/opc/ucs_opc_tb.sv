@@ -43,6 +43,9 @@ module ucs_opc_tb;
   wire [7:0] utx_data;
 
   ucs_apb_if apb (.pclk(clk));
+  // Register accesses go through a virtual interface handle: Verilator then builds the APB
+  // master's transfer task once, instead of inlining it at every access of the test program.
+  virtual ucs_apb_if apb_handle = apb;
 
   ucs_opc #(
       .QUEUE_SLOTS(QUEUE_SLOTS)
@@ -117,10 +120,16 @@ module ucs_opc_tb;
   string test_name = "";
   int errors = 0;
   string first_error = "";
+  // The count and the message are kept by a function that reaches only its arguments, so that
+  // it is built once as a call: fail itself is inlined at each of its hundreds of call sites.
+  function automatic void note_error(ref int count, ref string first, input string what);
+    /*verilator no_inline_task*/
+    count++;
+    if (first == "") first = what;
+    if (count <= MaxPrinted) $display("ERROR: %s", what);
+  endfunction
   function automatic void fail(string what);
-    errors++;
-    if (first_error == "") first_error = what;
-    if (errors <= MaxPrinted) $display("ERROR: %s", what);
+    note_error(errors, first_error, what);
   endfunction
   task automatic finish_test(bit passed, string reason);
     if (passed && errors == 0) begin
@@ -332,6 +341,7 @@ module ucs_opc_tb;
   // ---------------------------------------------------------------- restart after a line reset
   // The n-th rising clk edge after t (clk rises at odd multiples of its half period).
   function automatic realtime clk_edge_after(realtime t, int n);
+    /*verilator no_inline_task*/  // it reaches only its arguments: one call, not a copy per site
     realtime period = realtime'(2 * ClkHalfPs) * 1ps;
     realtime edge_t = realtime'(ClkHalfPs) * 1ps +
         realtime'(longint'((t - realtime'(ClkHalfPs) * 1ps) / period)) * period;
@@ -418,8 +428,12 @@ module ucs_opc_tb;
   // edge after clk edge c + 59 (the commit at c + 55, plus four). A cell whose first word is
   // ready follows the previous one at s + 53 when TxClav was high at octet 52.
   function automatic realtime line_edge_after(realtime t);
-    realtime period = realtime'(2 * line_half_ps) * 1ps;
-    realtime first = realtime'(line_phase_ps + line_half_ps) * 1ps;  // first rising edge
+    return line_edge_of(t, line_half_ps, line_phase_ps);
+  endfunction
+  function automatic realtime line_edge_of(realtime t, int half_ps, int phase_ps);
+    /*verilator no_inline_task*/  // it reaches only its arguments: one call, not a copy per site
+    realtime period = realtime'(2 * half_ps) * 1ps;
+    realtime first = realtime'(phase_ps + half_ps) * 1ps;  // first rising edge
     longint  k = longint'((t - first) / period);
     realtime edge_t = first + realtime'(k) * period;
     while (edge_t <= t) edge_t += period;
@@ -456,6 +470,7 @@ module ucs_opc_tb;
 
   // ---------------------------------------------------------------- UTOPIA scoreboard
   function automatic bit same_prefix(logic [7:0] got[AtmCellBytes], atm_cell_t want, int octets);
+    /*verilator no_inline_task*/  // it reaches only its arguments: one call, not a copy per site
     for (int k = 0; k < octets; k++) if (got[k] !== want[k]) return 0;
     return 1;
   endfunction
@@ -898,7 +913,7 @@ module ucs_opc_tb;
     logic err;
     // verilator lint_on UNUSEDSIGNAL
     apb_lock.get(1);
-    apb.write(addr, value, err);
+    apb_handle.write(addr, value, err);
     check_wait_states(addr);
     apb_lock.put(1);
   endtask
@@ -907,7 +922,7 @@ module ucs_opc_tb;
     logic err;
     // verilator lint_on UNUSEDSIGNAL
     apb_lock.get(1);
-    apb.read(addr, value, err);
+    apb_handle.read(addr, value, err);
     check_wait_states(addr);
     apb_lock.put(1);
   endtask

@@ -43,6 +43,9 @@ module ucs_tchk_tb #(
   wire irq;
 
   ucs_apb_if apb (.pclk(clk));
+  // Register accesses go through a virtual interface handle: Verilator then builds the APB
+  // master's transfer task once, instead of inlining it at every access of the test program.
+  virtual ucs_apb_if apb_handle = apb;
 
   ucs_tchk #(
       .NUM_LINKS(NUM_LINKS)
@@ -808,11 +811,11 @@ module ucs_tchk_tb #(
   // The model judges every answer; the program keeps only the read data.
   task automatic wr(logic [11:0] addr, logic [31:0] data);
     logic err;
-    apb.write(addr, data, err);
+    apb_handle.write(addr, data, err);
   endtask
   task automatic rd(logic [11:0] addr);
     logic err;
-    apb.read(addr, last_read, err);
+    apb_handle.read(addr, last_read, err);
   endtask
   function automatic logic [11:0] lreg(int k, int off);
     return 12'(LinkBase + LinkStride * k + off);

@@ -34,6 +34,9 @@ module ucs_tgen_tb #(
   wire irq;
 
   ucs_apb_if apb (.pclk(clk));
+  // Register accesses go through a virtual interface handle: Verilator then builds the APB
+  // master's transfer task once, instead of inlining it at every access of the test program.
+  virtual ucs_apb_if apb_handle = apb;
 
   ucs_tgen #(
       .NUM_LINKS(NUM_LINKS)
@@ -351,13 +354,13 @@ module ucs_tgen_tb #(
     // verilator lint_off UNUSEDSIGNAL
     logic err;
     // verilator lint_on UNUSEDSIGNAL
-    apb.write(addr, data, err);
+    apb_handle.write(addr, data, err);
   endtask
   task automatic rd(logic [11:0] addr);
     // verilator lint_off UNUSEDSIGNAL
     logic err;
     // verilator lint_on UNUSEDSIGNAL
-    apb.read(addr, last_read, err);
+    apb_handle.read(addr, last_read, err);
   endtask
   function automatic logic [11:0] sreg(int k, int off);
     return 12'(int'(StreamBase) + int'(StreamStride) * k + off);
