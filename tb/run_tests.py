@@ -9,10 +9,11 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 PARAMS = ("FS_DELAY", "NIBBLE_SEL", "STRIP_ROUTE", "ROUTE_SWAP_EN")
 # Configuration files: the element and fabric's, then one per companion block.
 CONFIG_FILES = ("tests/cases/configs.list", "tests/cases/*.configs")
-# A bench line's cxx=O0 builds without C++ optimisation: Verilator inlines the fabric bench's
-# plan builders into one very large C++ function that takes many minutes to optimise;
-# unoptimised it builds in about a minute and still runs each fabric test in seconds.
-CXX_O0 = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
+# A bench line's cxx=O0 builds without C++ optimisation, for benches whose optimised build costs
+# more CPU than their runs would gain. Such a build also compiles the generated C++ as one unit:
+# split into groups, each group pays again for the large precompiled header of the model
+# (about a third more CPU), and the runner keeps every core busy with other builds anyway.
+CXX_O0 = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 VM_PARALLEL_BUILDS=0"]
 # Lint and style warnings are the lint target's (Verilator -Wall there); simulation builds
 # keep every other warning fatal.
 SIM_FLAGS = ["--binary", "--timing", "--assert", "--x-initial", "unique", "--x-assign", "unique",
