@@ -6,6 +6,9 @@ SHELL := /bin/bash
 
 BUILD := build
 RESULTS := $(BUILD)/results
+# One compiler cache for every simulation build (test, coverage, mutants): the mutants' baseline
+# builds equal the test phase's, and every build shares the Verilator runtime library.
+SIM_CCACHE := $(BUILD)/ccache
 PYTHON ?= python3
 # Keep Python's byte-code caches out of the source tree.
 export PYTHONDONTWRITEBYTECODE := 1
@@ -51,22 +54,27 @@ else echo FAIL > $(RESULTS)/$(1).result; echo "FAIL  $(1) (log: $(RESULTS)/$(1).
 tail -n 25 $(RESULTS)/$(1).log; exit 1; fi
 endef
 
-# CI runs the whole sign-off in phases, each a sub-make with -k so that every check is recorded.
-# The lint and elab checks are single-threaded and share every core; the test runner, sby, the
-# coverage run and the mutants runner each use every core themselves and run one after another.
-# formal runs without -j: under a make jobserver sby takes its slots instead of its own -j. A
-# phase that stops without recording a failed check of its own (a crashed script, say) still
-# fails CI.
-CI_PHASES := "-j $(shell nproc) lint elab" "test" "formal" "coverage" "mutants"
+# CI runs the sign-off in phases, each a sub-make with -k so that every check is recorded: lint and
+# elab first (single-threaded checks sharing every core), then formal beside the simulation phases
+# (test, coverage, mutants, one after another, each runner on every core). The simulation phases
+# run under nice, so the builds take only the cores the proofs leave idle and the proofs keep their
+# wall-clock margin. A phase that stops without recording a failed check of its own (a crashed
+# script, say) still fails CI.
+NPROC := $(shell nproc)
+SIM_NICE := 10
+# ci_phase(name, make arguments, result prefixes): one phase and its fallback failure record.
+ci_phase = $(MAKE) --no-print-directory -k $(2) || \
+  grep -qs '^FAIL' $(foreach p,$(3),$(RESULTS)/$(p).*result) || \
+  echo "FAIL make stopped without recording a failed check ($(2))" > $(RESULTS)/make.$(1).result
 ci:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)
-	@phase_no=0; for phase in $(CI_PHASES); do phase_no=$$((phase_no + 1)); \
-	  failed_before=$$(grep -ls '^FAIL' $(RESULTS)/*.result | wc -l); \
-	  $(MAKE) --no-print-directory -k $$phase || \
-	    [ "$$(grep -ls '^FAIL' $(RESULTS)/*.result | wc -l)" -gt "$$failed_before" ] || \
-	    echo "FAIL make stopped without recording a failed check ($$phase)" > $(RESULTS)/make.$$phase_no.result; \
-	done
+	@$(call ci_phase,lint_elab,-j $(NPROC) lint elab,lint elab)
+	@{ $(call ci_phase,formal,-j $(NPROC) formal,formal); } & \
+	for phase in test coverage mutants; do \
+	  nice -n $(SIM_NICE) $(call ci_phase,$$phase,$$phase,$$phase); \
+	done; \
+	wait
 	@$(PYTHON) tb/run_tests.py --summary --results $(RESULTS)
 
 summary:
@@ -143,10 +151,10 @@ lint.verible:
 # one block's lists (tests/cases/<block>*.list).
 test:
 	@mkdir -p $(RESULTS)
-	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) $(TEST_LISTS)
+	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) --ccache $(SIM_CCACHE) $(TEST_LISTS)
 test-%:
 	@mkdir -p $(RESULTS)
-	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) $(filter-out tests/cases/configs.list,$(wildcard tests/cases/$**.list))
+	$(PYTHON) tb/run_tests.py --build $(BUILD)/sim --results $(RESULTS) --ccache $(SIM_CCACHE) $(filter-out tests/cases/configs.list,$(wildcard tests/cases/$**.list))
 
 # ---------------------------------------------------------------- elab
 # Yosys reads the whole design through slang for every top and variant and fails on any
@@ -171,7 +179,7 @@ elab.fabric:
 # element and fabric RTL, on an exclusion without a reason or one that hides a reached point, and
 # on any checker or bench cover point never hit.
 coverage:
-	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage $(RELEASED_LISTS) && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
+	$(call record,coverage,$(PYTHON) tb/run_tests.py --coverage $(BUILD)/coverage --ccache $(SIM_CCACHE) $(RELEASED_LISTS) && $(PYTHON) tb/coverage_check.py $(BUILD)/coverage)
 
 # ---------------------------------------------------------------- mutants
 # Thirty one-line RTL faults (deliberate test bugs, applied to copies under build/mutants/), each
@@ -180,20 +188,22 @@ coverage:
 # equivalent is re-proved by eqy once on every run. Fails on a survivor, an error, or more than
 # two waivers in either column.
 mutants:
-	$(call record,mutants,$(PYTHON) tb/run_mutants.py --build $(BUILD)/mutants)
+	$(call record,mutants,$(PYTHON) tb/run_mutants.py --build $(BUILD)/mutants --ccache $(SIM_CCACHE))
 
 # ---------------------------------------------------------------- formal
 # Every formal/<name>.sby (all its tasks: prove tasks with an unbounded engine, cover tasks for
 # reachability) and every formal/<name>.eqy equivalence check is one check, formal.sby.<name> or
 # formal.eqy.<name>; a fail, unknown or time-out fails. sby runs its tasks and eqy its
-# partitions on every core.
+# partitions on every core; under make -j they take their jobs from make's jobserver instead, so
+# that the checks run side by side within make's job count (eqy's own make joins the jobserver
+# only when eqy is given no -j).
 FORMAL_CHECKS := $(patsubst formal/%.sby,formal.sby.%,$(wildcard formal/*.sby)) \
   $(patsubst formal/%.eqy,formal.eqy.%,$(wildcard formal/*.eqy))
 formal: $(FORMAL_CHECKS)
 formal.sby.%:
 	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp sby -f -j $$(nproc) --prefix $(BUILD)/formal/$* formal/$*.sby)
 formal.eqy.%:
-	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp eqy -f -j $$(nproc) -d $(BUILD)/formal/$* formal/$*.eqy)
+	$(call record,$@,mkdir -p $(BUILD)/formal && TMPDIR=/tmp eqy -f $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $$(nproc)) -d $(BUILD)/formal/$* formal/$*.eqy)
 
 # ---------------------------------------------------------------- pnr (release, outside CI)
 # The stock OpenROAD flow on ASAP7 for each block, then flow/check_reports.py (routed nets,
