@@ -2,20 +2,23 @@
 # property file for every variant. fs*: reset in the first cycle, then free; rec_*: no reset,
 # arbitrary power-up contents, checked from the first delayed frame start on. cov_*: the
 # properties' premises are reachable. Paths are relative to the repository root.
+# Tasks are listed longest first (sby starts them in list order), so the longest proof is not
+# the last to start when cores are scarce: fs5 and rec_fs5 take about 3 to 4 CPU minutes each,
+# the other proofs under 2, a cover task a few seconds.
 [tasks]
-fs0 prove p_orig
 fs5 prove p_front
-fs8 prove p_back
-fs0_fwd prove p_fwd0
-rec_fs0 prove rec p_orig
 rec_fs5 prove rec p_front
-rec_fs8 prove rec p_back
+fs0_fwd prove p_fwd0
 rec_fs0_fwd prove rec p_fwd0
-cov_fs0 cover p_orig
-cov_fs5 cover p_front
+fs0 prove p_orig
+rec_fs0 prove rec p_orig
+rec_fs8 prove rec p_back
+fs8 prove p_back
 cov_fs8 cover p_back
-cov_fs0_fwd cover p_fwd0
+cov_fs5 cover p_front
 cov_rec_fs5 cover rec p_front
+cov_fs0 cover p_orig
+cov_fs0_fwd cover p_fwd0
 
 [options]
 prove: mode prove
