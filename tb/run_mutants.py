@@ -89,7 +89,7 @@ def expand(flist, tree):
     return args
 
 
-def eqy_proof(row, src, cfg, out):
+def eqy_proof(row, src, cfg, out, jobs):
     """Gold: the unmodified top at the row's parameters; gate: the same top from the copy. Nets
     without a load are purged on both sides, so only what reaches a pin or a flop is compared.
     Only the k-induction strategy is used: eqy's sat strategy, which lets an undefined gold value
@@ -103,7 +103,9 @@ def eqy_proof(row, src, cfg, out):
         f"[gold]\n{side(ROOT)}\n[gate]\n{side(src)}\n"
         "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc yices\n")
     try:
-        proc = subprocess.run(["eqy", "-f", "-d", str(out / "eqy"), str(out / "mutant.eqy")],
+        # eqy runs its partitions through make: without -j, one after another (several
+        # hundred partitions of about a second each, the longest job of the phase otherwise).
+        proc = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(out / "eqy"), str(out / "mutant.eqy")],
                               cwd=out, capture_output=True, text=True, timeout=EQY_LIMIT_S,
                               env={**os.environ, "TMPDIR": "/tmp"})
         log = proc.stdout + proc.stderr
@@ -135,14 +137,14 @@ def prepare(row, build_dir, configs):
     return src, why
 
 
-def prove(row, src, why, build_dir, configs):
+def prove(row, src, why, build_dir, configs, jobs):
     """An equivalent row's eqy proof compares RTL only (the checkers are simulation-only), so
     one proof per run stands for both columns."""
     if src is None:
         return "error", why
     if not row["test"].startswith("eqy "):
         return "error", "an equivalent row names its eqy top as 'eqy <top>'"
-    return eqy_proof(row, src, configs[row["cfg"]], build_dir / row["id"])
+    return eqy_proof(row, src, configs[row["cfg"]], build_dir / row["id"], jobs)
 
 
 def judge(row, mode, src, why, build_dir, configs, baseline):
@@ -216,7 +218,7 @@ def main():
     copies = {r["id"]: prepare(r, build_dir, configs) for r in rows}
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Longest first: the eqy proofs start at once, the fabric builds before the element ones.
-        proofs = {r["id"]: pool.submit(prove, r, *copies[r["id"]], build_dir, configs)
+        proofs = {r["id"]: pool.submit(prove, r, *copies[r["id"]], build_dir, configs, args.jobs)
                   for r in rows if r["checkers"] == "equivalent"}
         baseline = run_baseline(rows, build_dir, configs, listed_runs(), pool)
         sims = sorted(((r, m) for r in rows if r["id"] not in proofs for m in MODES),
