@@ -62,9 +62,10 @@ the specification's section "Integration".
 
 Tools: Verilator 5.052 (`.ci/run` accepts 5.040 or newer), slang, Verible, Yosys with
 `read_slang` and its `yosys-smtbmc`, `sby`, `eqy`, `yices-smt2` and `yosys-abc`, Python 3,
-Perl, GNU make and a C++ compiler; the OpenROAD flow scripts (`FLOW_HOME`) and Icarus
+Perl, GNU make, a C++ compiler and ccache (every simulation build compiles through it; its
+cache is `build/ccache/`, capped at 4 GB); the OpenROAD flow scripts (`FLOW_HOME`) and Icarus
 Verilog for `make pnr` and `make synth-<block>`. `.ci/run` installs from Debian what Debian
-packages at usable versions (make, g++, python3, perl, python3-click, yosys-abc, yices2 where
+packages at usable versions (make, g++, python3, perl, ccache, python3-click, yosys-abc, yices2 where
 the release has it; Debian 13 does not) after `apt-get update`, and fails on any tool still
 missing: Verilator, slang, Verible, Yosys with `read_slang`, sby, eqy and yices are not Debian
 packages at the versions the checks need.
@@ -73,8 +74,11 @@ The test command, which CI runs through `.ci/run`:
 
     make ci
 
-It runs `lint` and `elab`, then `test`, `formal`, `coverage` and `mutants`, records one result
-per check under `build/results/` and ends with the line `N passed, N failed`.
+It runs `lint` and `elab`, then `formal` beside `test`, `coverage` and `mutants` (these three
+one after another, under `nice`, so that the proofs keep their cores and their time limits),
+records one result per check under `build/results/` and ends with the line `N passed, N failed`.
+The simulation builds go longest first and share one compiler cache, so the Verilator runtime
+library and what a patched copy or a mutant leaves unchanged are compiled once.
 
 | target | what it runs | in CI |
 |---|---|---|
@@ -406,9 +410,20 @@ Each line: what, and why.
 - `make pnr` builds the element only as the front variant; the original and back variants
   (less logic) and a gate-level simulation of the fabric were not run. The gate-level bench
   checks outputs only, so an unreset control flop masked before the pins goes unnoticed.
-- The fabric bench, the frame start generator's benches and the new companion and system
-  benches are built without C++ optimisation (about a minute each that way, many minutes
-  optimised); most of the companion blocks' test time is these builds.
+- Most benches are built without C++ optimisation (`cxx=O0` on their bench lines), where
+  the optimised build costs more than their runs would gain; the input port controller block
+  bench, the element system bench of the input port controller, the trace block bench and the
+  library benches are built optimised. Most of the test time is still builds, not runs.
+- Bench code is written for Verilator's build size: Verilator 5.052 copies a module's
+  functions and tasks, and package functions, into every call site with their constant-bound
+  loops unrolled, so the larger benches keep plan and stimulus builders in classes, reach the
+  APB master through a virtual interface handle, or mark loops `unroll_disable`. Such a mark
+  before a loop that Verilator would not unroll anyway applies to a later loop instead; the
+  bring-up and OPC system benches keep only marks that build, and a mark that lands on
+  another loop changes the generated code, not what the bench does. A bench module that
+  declares a class (the frame start generator benches) is not flattened into the top, and
+  Verilator seeds each random power-up value by its scope: moving such a class changes the
+  power-up contents that a seed gives.
 - `ucs_fsgen` and `ucs_trace` are timed after synthesis and floorplan only (ideal clocks, no
   wire parasitics, `rst_n` not yet constrained); neither has been placed and routed.
   `ucs_lnk_tx` and the library cells have not been synthesized on ASAP7; the crossing
