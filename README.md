@@ -266,13 +266,15 @@ Release 1.0 of the element and fabric, then the companion blocks. Each figure is
 named target printed; the release rows were measured on the released RTL, which has not
 changed since (`make pnr` in an earlier run; `make test`, `formal`, `coverage` and `mutants`
 passed again in the CI run below). The CI line is `.ci/run` on a clean clone with an empty
-HOME, at the commit before the last two (a stray empty line removed at the end of
-`rtl/ucs_ipc.v`, and these figures); the companion rows' run counts and totals are from
-that run's results. The machine is shared, so wall-clock times are indicative only.
+HOME, at the commit before the one that wrote these figures (which changed only this file),
+on a machine with nothing else running; the test counts of the companion rows and their
+totals were read from an earlier run's results and not recounted from this one (the benches
+changed since print the same logs, run by run). The machine is shared, so wall-clock times
+are indicative only.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| CI, all six targets | 1,048 passed, 0 failed, 48.4 minutes (2,907 s) on 8 cores, empty HOME; build folder 976 MB at the end | under 60 minutes on 8 cores | `.ci/run` |
+| CI, all six targets | 1,048 passed, 0 failed, 21.8 minutes (1,307 s) on 8 cores, empty HOME, minutes from its start: lint and elab done at 0.6, then formal beside the simulations (done at 16.3), test done at 17.4, coverage at 19.1, mutants at 21.8; build folder 1.2 GB at the end | under 30 minutes on 8 cores (the requirements' half hour) | `.ci/run` |
 | pin mismatches against the reference model, every cycle, all element configurations and the fabric | 0 | 0 | `make test` |
 | fairness: wins per input over 4,000 frames, four equal-priority inputs on one output (every output, every configuration) | 1,000 each (24 runs) | 1,000 each | `make test` (`fairness` runs) |
 | fairness: longest wait | 3 frames | at most 3 | `make test` |
@@ -379,11 +381,15 @@ Each line: what, and why.
   those edges the model scoreboard, the end-to-end checker and the pin-level element
   checker still check. Long pulses cannot tell an internal flop's synchronous reset from an
   asynchronous one; the short pulses do.
-- Formal run time: each sby task has a 900 s limit (30 minutes for the FIFO tasks). On a
-  machine loaded about threefold, the front-variant tasks fs5 and rec_fs5 once timed out;
-  alone they prove in about 7 minutes. The FIFO proof at DEPTH 8 passed once outside CI in
-  37 minutes and is not a CI task; the FIFO proofs are safety properties only (flags stuck
-  at full or empty would pass them; the FIFO tests catch that).
+- Formal run time: each sby task has a wall-clock limit of 900 s (30 minutes for the FIFO
+  tasks). In CI the proofs run beside the simulation phases, which run under `nice` so that
+  the proofs keep their cores; the longest, the FIFO's DEPTH 4 task with three synchronizer
+  stages, took 760 to 1,070 CPU seconds in measurements on a loaded machine (pdr's effort
+  varies with its timing), and the front-variant tasks fs5 and rec_fs5 about 220 and 180. A
+  machine loaded by other work beyond what `nice` holds off can still time a proof out, and
+  that fails CI. The FIFO proof at DEPTH 8 passed once outside CI in 37 minutes and is not a
+  CI task; the FIFO proofs are safety properties only (flags stuck at full or empty would
+  pass them; the FIFO tests catch that).
 - Without any reset, the element checker's in-window data and ack checks for an output wait
   until a decision with a single eligible requester has fixed that output's pointer; the
   zero checks and unit checks run from the recovery point.
