@@ -3,7 +3,7 @@
 # d*_s*: DEPTH and SYNC_STAGES of the task; cov_*: full, empty after full and pointer wrap are
 # reachable. DEPTH 8 (WIDTH 1, SYNC_STAGES 2) took about 37 minutes with this harness, too long
 # for CI, and is not a task here. Paths are relative to the repository root.
-# Tasks are listed longest first (sby starts them in list order): d4_s3 takes about 12 CPU
+# Tasks are listed longest first (sby starts them in list order): d4_s3 takes 13 to 18 CPU
 # minutes, d4_s2 about 5, d2_s2 about 1, a cover task a few seconds.
 [tasks]
 d4_s3 prove p_d4_s3
