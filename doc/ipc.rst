@@ -290,8 +290,8 @@ word (octet 1 in bits 31:24), octet 5 is the HEC, octets 6 .. 53 the 12 payload 
 
 Delineation emits at most one *entry* per word into a fixed pipeline: HDR (the header word
 and the HEC, at octet 5), DATA ``j`` (at octets 9, 13, .., 53), END, ABORT short, ABORT
-long, or DATA 12 with END when the 53rd octet carries ``last``. A cell shorter than 5 octets
-has no HDR; its ABORT alone counts it.
+long, ORPHAN (an orphan octet), or DATA 12 with END when the 53rd octet carries ``last``. A
+cell shorter than 5 octets has no HDR; its ABORT alone counts it.
 
 6. Header error control
 =======================
@@ -784,9 +784,11 @@ Identities, without clears or saturation, since reset and after the traffic has 
    LAUNCHED = DELIVERED + RETRY_DROPS + RETRIES
 
 While cells are queued, ``QUEUED - DELIVERED - RETRY_DROPS`` is the sum of the two fills,
-and ``LAUNCHED - DELIVERED - RETRY_DROPS - RETRIES`` is ``STATE.IN_FLIGHT``. The identities
-hold across resets of ``line_rst_n`` alone: a cell that such a reset abandons (section 14)
-counts nothing, so it enters no identity; one that it keeps is counted as any other.
+and ``LAUNCHED - DELIVERED - RETRY_DROPS - RETRIES`` is ``STATE.IN_FLIGHT``, except right
+after the edge of a commit, a launch or a result, where the fill or ``STATE.IN_FLIGHT`` has
+changed and its counter follows one edge later. The identities hold across resets of
+``line_rst_n`` alone: a cell that such a reset abandons (section 14) counts nothing, so it
+enters no identity; one that it keeps is counted as any other.
 
 14. Reset
 =========
@@ -969,6 +971,8 @@ Fixed latencies on ``clk``, from the edge ``R`` at which a FIFO word is read (se
    table RAM read of an HDR entry                    ``R + 5``
    queue RAM write of an admitted cell's word        ``J + 1``
    commit (fill and tail updated, seen from)         ``J`` (``J + 1``)
+   I.432 mode (``STATE.HEC_DETECT``) after a cell    ``J`` (read back from ``J + 2``)
+   of 53 octets
    counters and ``MISS_HDR`` of a cell               ``J + 1`` (read back from ``J + 3``)
    ``STATUS`` bit of a cell event                    ``J + 1``
    first selection that can offer a committed cell   ``J + 1`` (no cell in flight)

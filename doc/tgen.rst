@@ -734,8 +734,12 @@ launched before a frame start.
    frame starts fewer than four edges apart    only the first is a draw frame; every one counts
                                                for the frame number and the transmitters
    ``frame_start`` held high                   a frame start at every edge; a draw frame every
-                                               fourth edge; the transmitters launch nothing
-                                               until it falls
+                                               fourth edge; with ``LAUNCH`` 2 or more the
+                                               transmitters launch nothing until it falls;
+                                               with ``LAUNCH`` 1 every frame start is a load
+                                               edge, so a cell launched at one is cut by the
+                                               next (retries, ``CUT``, drops at the retry
+                                               limit), as for frames too short
    frames too short for a cell                 the transmitters cut the cells (retries,
                                                ``CUT``); the frame number still counts
    a cell with no retry limit never            resent in every frame until acknowledged or
