@@ -352,9 +352,16 @@ are not needed: UTOPIA's start flag delineates.)
 6.3 Unassigned and idle cells
 -----------------------------
 
-A passing cell whose header, after correction, is zero in every bit but CLP
-(``h & 0xFFFF_FFFE = 0``: unassigned with CLP 0, idle with CLP 1) is dropped and counted
-(``UNASSIGNED``). It is not looked up.
+A passing cell whose header, after correction, is an unassigned or an idle cell's is
+dropped and counted (``UNASSIGNED``), with no ``STATUS`` bit; it is not looked up:
+
+* *unassigned* (ITU-T I.361, pre-assigned header values): VPI 0, VCI 0 and CLP 0, whatever
+  the GFC bits (UNI) and the PT bits, that is ``h & 0x0FFF_FFF1 = 0`` in the UNI format and
+  ``h & 0xFFFF_FFF1 = 0`` in the NNI format;
+* *idle* (ITU-T I.432): the header ``0x0000_0001``, in both formats.
+
+Any other header with VPI 0 and VCI 0 (CLP 1 with a non-zero GFC or PT, say) is looked up
+like any other.
 
 7. Connection lookup and header translation
 ===========================================
