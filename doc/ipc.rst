@@ -494,26 +494,39 @@ queue: the head advances and the fill falls by one at the result's edge.
 ``CTRL.DEPLOY``, ``cfg_launch``, ``cfg_ack``, ``cfg_frame_len`` and ``cfg_retry_limit`` from
 the registers ``LAUNCH``, ``ACK``, ``FRAME_LEN`` and ``RETRY_LIMIT``, unregistered; its
 ``frame_start``, ``ack_to_input`` and ``data_out`` are the block's pins, its ``cell_src`` is
-``CTRL.PORT``. Its ``lnk_tx_cfg_err`` sets ``STATUS.CFG_ERR``. The routing byte, tag, pads,
-CRC, cut and result rules are the transmitter's. The settings are checked as they are at each
-edge: from the reset settings (16x16 fabric) to the 4x4 element's, write ``CTRL.DEPLOY = 0``
-first (``LAUNCH`` 6, ``ACK`` 37 and ``FRAME_LEN`` 64 are valid for both deployments), then
+the offered cell's source port from the offer register (section 9.2), not ``CTRL.PORT``
+itself. Its ``lnk_tx_cfg_err`` sets ``STATUS.CFG_ERR``. The routing byte, tag, pads, CRC, cut
+and result rules are the transmitter's. The settings are checked as they are at each edge:
+from the reset settings (16x16 fabric) to the 4x4 element's, write ``CTRL.DEPLOY = 0`` first
+(``LAUNCH`` 6, ``ACK`` 37 and ``FRAME_LEN`` 64 are valid for both deployments), then
 ``LAUNCH`` and ``ACK``; writing ``LAUNCH = 1`` while ``DEPLOY`` is still 1 is an invalid
 setting for a few edges and leaves ``STATUS.CFG_ERR`` set until software clears it.
+
+*Source port.* A cell takes ``CTRL.PORT``, as it stands at that edge, as its source port at
+the first selection edge that offers it (section 9.2), and every later offer of the same cell
+carries that port: the resend of a retry, the resend at a ``LAUNCH = 1`` cut, an offer again
+after a high cell replaced it (section 9.3) or after ``CTRL.ENABLE`` was cleared and set. A
+``PORT`` write completing at ``w`` (section 11.1) therefore applies to the cells first offered
+at a selection edge from ``w + 1`` on; the offer holds while the transmitter holds its cell,
+and no cell goes out under two source ports. Only a queue head is offered, and a head leaves
+its queue only at a pop, so the IPC keeps per queue the head's port and whether the head has
+been offered, cleared when that queue pops; a selection at the edge of a pop offers the new
+head, which has not been offered.
 
 9.2 Offer and strict priority
 -----------------------------
 
 The IPC offers one cell: ``cell_valid``, ``cell_dest`` (the slot's ``DEST``), ``cell_prio``
-(1 for the high queue) and ``cell_new``, from an offer register. The transmitter samples
-the offer at an offer edge it does not announce, and the offer must hold from that edge to
-the launch's result; so the IPC changes a valid offer only at edges at which no launch can
-be pending. At a *selection edge* the offer register loads::
+(1 for the high queue), ``cell_src`` (its source port, section 9.1) and ``cell_new``, from an
+offer register. The transmitter samples the offer at an offer edge it does not announce, and
+the offer must hold from that edge to the launch's result; so the IPC changes a valid offer
+only at edges at which no launch can be pending. At a *selection edge* the offer register loads::
 
    if not CTRL.ENABLE:        no offer
    elif fill(high) > 0:       head of the high queue
    elif fill(low)  > 0:       head of the low queue
    else:                      no offer
+   cell_src = (the choice has been offered) ? its port : CTRL.PORT
    cell_new = (the transmitter holds a retried cell) and (the choice is not that cell)
 
 with the fills as they stand after the edge's pop but before a commit at the same edge.
@@ -548,9 +561,10 @@ or when the retried cell is high:
   ``RETRY_LIMIT``;
 * another cell (a high head ahead of a retried low cell): ``cell_new = 1``, a replacement.
   The transmitter forgets the retried cell. It stays at the head of the low queue and is
-  offered again when the high queue is empty, as a new cell: its retry count starts again
-  from zero at that launch. ``RETRY_LIMIT`` therefore bounds the retries between two
-  replacements, not the cell's lifetime; ``RETRIES`` counts every retry result.
+  offered again when the high queue is empty, as a new cell with the source port of its
+  first offer: its retry count starts again from zero at that launch. ``RETRY_LIMIT``
+  therefore bounds the retries between two replacements, not the cell's lifetime;
+  ``RETRIES`` counts every retry result.
 
 A cut of a ``LAUNCH = 1`` load edge (``lnk_tx_retry`` with ``lnk_tx_launch``) resends at once;
 it is not a selection edge and the offer holds. ``lnk_tx_dropped`` removes the cell from its
@@ -569,8 +583,19 @@ and a two-word ring for words 1 .. 12 (word ``j`` in entry ``j mod 2``):
   ``e + 2``. The earliest launch after ``e`` has ``o = e + 1``, ``ta = e + 3`` and takes byte
   0 at ``ta + 2 = e + 5``. A resend of the same cell uses the head word it has.
 * **Ring.** At the edge ``ta`` of ``lnk_tx_launch`` the ring restarts: word 1 is requested
-  at ``ta``, word 2 at the next edge, word ``j >= 3`` once word ``j - 2`` has been served
-  (its last byte taken into the output register at ``ta + 4(j-2) + 4``).
+  at ``ta``, word 2 at the edge at which word 1 is read, word ``j >= 3`` once word ``j - 2``
+  has been served (its last byte taken into the output register at ``ta + 4(j-2) + 4``).
+* **Port.** A request is read at the first edge after it loads at which the writer does not
+  write (section 10) and the reader did not read at the edge before: the reader's reads are
+  at least two edges apart.
+* **Cut.** A launch cut at edge ``t'`` (``lnk_tx_cut`` at ``t' + 1``) makes the reads that
+  come at edges up to ``t'`` and none after: at ``t' + 1`` its pending request is withdrawn
+  before the port serves it and the ring stops, so ``t' + 1`` is left to the writer or APB.
+  None of those reads serves a byte after the cut (the transmitter requests none after its
+  cut edge, fabric link specification, section "Cell source and byte schedule"). The reads
+  that the cut starts are requested at ``t' + 1`` and read from ``t' + 2`` on: word 1 of the
+  resend at a ``LAUNCH = 1`` cut (the ring restarts, the head word stays), or the head word
+  of a new selection (a replacement, or the next cell after a drop).
 * **Output.** The request (``lnk_tx_rd_idx``) is registered at ``ta + k``; at ``ta + k + 1``
   the byte is selected from the head word (``k < 4``) or the ring and registered into
   ``cell_data``, which the transmitter samples at ``ta + k + 2``.
@@ -583,12 +608,28 @@ and a two-word ring for words 1 .. 12 (word ``j`` in entry ``j mod 2``):
    ============== ======================= ======================= ==============
    0 (head)       ``e``                   ``ta >= e + 3``         1
    1              ``ta``                  ``ta + 4``              2
-   2              ``ta + 1``              ``ta + 8``              5
+   2              word 1's read           ``ta + 8``              5
    ``j >= 3``     ``ta + 4j - 4``         ``ta + 4j``             2
    ============== ======================= ======================= ==============
 
-Every slack is at least one edge, and the writer takes at most one edge in four (section
-10), so each read waits at most one edge and so the link carries a byte at every edge from the routing byte to the CRC.
+A read waits for the writer, which writes at most once in any 4 edges (section 10), and,
+when its request loads at the edge of another read, for the edge after that read. That
+happens only to:
+
+* word 2, loaded at word 1's read: with slack 5 the two waits do no harm;
+* a head word loaded at a selection edge ``e`` at which an earlier selection's head word is
+  read (no ring read comes at a selection edge: an uncut launch's last one is long before
+  its result, a cut launch's pending one is withdrawn at its result edge). If that read was
+  requested at ``e - 2``, it waited for a write at ``e - 1``, and the next write comes at
+  ``e + 3`` or later. If it was requested at ``e - 1``, the offer changed between two
+  selection edges in a row without a result, which only a high cell committed at ``e - 1``
+  by an END entry does (after DATA 12 with END the write at ``e`` delays that read and the
+  new request replaces it); that cell's last word was written by ``e - 1``, and the next
+  cell's header word, judged four words after the END, is written at ``e + 4`` or later. The
+  head word waits one edge.
+
+Every other read waits for the writer alone: every read but word 2 waits at most one edge,
+and the link carries a byte at every edge from the routing byte to the CRC.
 
 9.5 Throughput
 --------------
@@ -616,16 +657,25 @@ Every slack is at least one edge, and the writer takes at most one edge in four 
                        4 octets apart and octets reach the judge at most one per clk edge, so
                        at most one write in any 4 consecutive edges (13 per 53 octets)
    2        link       one head-word read per selection that changes the cell (no cell in
-            reader     flight), 12 ring reads per launch, at most 2 on consecutive edges (words
-                       1, 2) and then one per 4 edges
+            reader     flight), up to 12 ring reads per launch (a cut launch reads nothing
+                       after its cut edge), never at two consecutive edges (section 9.4)
    3        APB        one read per ``QRAM_DATA`` access
    ======== ========== ========================================================================
 
-The writer never waits. The link reader waits at most one edge per read (at most one write
-in four edges), within every slack of section 9.4. In any 4 consecutive edges the writer
-and the reader use at most 3, so an APB access waits at most 3 edges. At the target clocks
-the writer uses 13 of every 265 edges (a cell each 530 ns at 100 MHz is 265 clk edges) and
-the reader 13 of every frame (64 edges by default): about 25 percent of the port.
+The writer never waits, and the link reader's reads meet every deadline of section 9.4. The
+worst case for APB counts every read the port serves: every head word (also one whose offer
+the next selection edge replaces), every ring read, the reads a cut launch still makes up to
+its cut edge ``t'``, and the reads that a cut starts at ``t' + 2`` (the resend's ring restart
+at ``LAUNCH = 1``, a new selection's head word). The reader never reads at two consecutive
+edges, so it uses at most 2 of any 4 consecutive edges, and the writer at most 1: in any 4
+consecutive edges the writer and the reader use at most 3, so an APB access waits at most 3
+edges, ``g <= s + 5``, and a ``QRAM_DATA`` read completes by ``s + 7`` (section 11.1). For
+example, with ``LAUNCH = 1``, a write at ``W = ta + 4j - 3`` delays ring word ``j`` and a
+frame start at ``W`` cuts the cell and resends it: ``W`` the writer, ``W + 1`` free (the
+delayed read is withdrawn), ``W + 2`` word 1 of the resend, ``W + 3`` free, ``W + 4`` word
+2. At the target clocks the writer uses 13 of every 265 edges (a cell each 530 ns at 100 MHz
+is 265 clk edges) and the reader 13 of every frame (64 edges by default): about 25 percent
+of the port.
 
 The table RAM has the lookup (priority 1, one read per HDR entry, HDR entries at least 5
 edges apart) and APB (priority 2): an APB table access waits at most 1 edge.
@@ -995,8 +1045,9 @@ What a model may compare, and at which granularity:
 
 * **Link bytes, exactly per launch.** Every launch carries the fabric cell of section 3 of
   the fabric link specification for the cell at the head of its queue: routing byte from
-  ``DEST``, ``PRIO`` and ``CTRL.DEPLOY``, tag from ``CTRL.PORT`` and ``PRIO``, the translated
-  header, the 48 payload octets in order, the link CRC. A resend repeats its cell.
+  ``DEST``, ``PRIO`` and ``CTRL.DEPLOY``, tag from the cell's source port (``CTRL.PORT`` at
+  its first offer, section 9.1) and ``PRIO``, the translated header, the 48 payload octets
+  in order, the link CRC. A resend repeats its cell.
 * **Order.** Per queue, cells leave in the order they were committed; each committed cell is
   launched until delivered or dropped at the retry limit. Across queues the rule of section
   9.2 holds at the selection edges; a model that does not track clk edges checks, while
@@ -1094,8 +1145,8 @@ What a model may compare, and at which granularity:
                         counter events, ``MISS_HDR``
    ``ucs_ipc_queue``    queue RAM (``ucs_lib_ram_sp``, 32 bits), port arbitration (writer, link
                         reader, APB), head/tail/fill per queue, slot destinations
-   ``ucs_ipc_tx``       offer selection, head word and ring prefetch, byte output register,
-                        ``ucs_lnk_tx``
+   ``ucs_ipc_tx``       offer selection, each queue head's source port, head word and ring
+                        prefetch, byte output register, ``ucs_lnk_tx``
    ``ucs_ipc_regs``     APB3 slave, registers, counters, status, ``irq``, RAM access sequencing
    ``ucs_ipc``          top: the units, ``ucs_lib_async_fifo``, four ``ucs_lib_sync`` (``ENABLE``,
                         overflow toggle, the two reset synchronizers), the crossing resets'
@@ -1155,7 +1206,9 @@ alone.
    ``a_tx_head_byte_own_cell``,   every byte the transmitter takes comes from the head word or
    ``a_tx_ring_byte_own_word``    ring entry that holds that word of the cell in flight (a shadow
                                   fed by the grants and landings)
-   ``a_tx_offer_held_in_flight``  the offer does not change from a launch to its result
+   ``a_tx_offer_held_in_flight``  the offer's valid, priority, slot, destination and ``cell_new``
+                                  do not change from a launch to its result (``cell_src``: the
+                                  transmitter's checker)
    ``a_tx_new_only_over_retry``   ``cell_new`` is offered only while the transmitter holds a
                                   retried cell
    ``a_xrst_clk_on_pins``,        the crossing reset of each domain is low at every edge of its

@@ -1,7 +1,8 @@
 // Input port controller, transmit side: the offer register, changed only at edges at which
-// no launch can be pending (strict priority, replacement of a retried low cell), the head
-// word prefetched at each new offer, a two-word ring read ahead of the byte requests, the
-// byte output register, and the fabric-link transmitter.
+// no launch can be pending (strict priority, replacement of a retried low cell), each queue
+// head's source port from its first offer, the head word prefetched at each new offer, a
+// two-word ring read ahead of the byte requests, the byte output register, and the
+// fabric-link transmitter.
 module ucs_ipc_tx #(
     parameter integer SLOT_W  = 4,
     parameter integer QRAM_AW = 8
@@ -28,7 +29,7 @@ module ucs_ipc_tx #(
     output wire               tx_pop,
     output wire               tx_pop_prio,
     // queue RAM reads
-    output reg                tx_rd_req,
+    output wire               tx_rd_req,
     output wire [QRAM_AW-1:0] tx_rd_addr,
     input  wire               tx_rd_gnt,
     input  wire [       31:0] tx_rdata,
@@ -54,7 +55,13 @@ module ucs_ipc_tx #(
   // Offer: the cell the transmitter may launch
   reg  [          SLOT_W-1:0] tx_off_slot_q;
   reg  [      IPC_DEST_W-1:0] tx_off_dest_q;
+  reg  [  UCS_LNK_PORT_W-1:0] tx_off_src_q;
   reg                         tx_off_new_q;
+  // Per queue: the head has been offered, and the source port of that first offer
+  reg                         tx_hd_seen_hi_q;
+  reg  [  UCS_LNK_PORT_W-1:0] tx_hd_src_hi_q;
+  reg                         tx_hd_seen_lo_q;
+  reg  [  UCS_LNK_PORT_W-1:0] tx_hd_src_lo_q;
   // The cell in flight, and a retried cell the transmitter holds
   reg  [          SLOT_W-1:0] tx_infl_slot_q;
   reg                         tx_infl_prio_q;
@@ -64,6 +71,7 @@ module ucs_ipc_tx #(
   reg                         tx_fs_q;
   reg  [IPC_LAUNCH_DELAY-1:0] tx_late_q;
   // Read request register and the read landing one edge after its grant
+  reg                         tx_rd_req_q;
   reg  [          SLOT_W-1:0] tx_rd_slot_q;
   reg  [  IPC_WORD_IDX_W-1:0] tx_rd_word_q;
   reg                         tx_land_q;
@@ -76,7 +84,7 @@ module ucs_ipc_tx #(
   reg                         tx_rq_vld_s1;
   reg  [   UCS_LNK_IDX_W-1:0] tx_rq_idx_s1;
   reg  [                31:0] tx_head_word_q;
-  reg  [                31:0] tx_ring_q       [0:1];
+  reg  [                31:0] tx_ring_q        [0:1];
   reg  [                 7:0] tx_byte_q;
 
   wire                        tx_lnk_rd_en;
@@ -89,6 +97,11 @@ module ucs_ipc_tx #(
   reg                         tx_ch_prio;
   reg  [          SLOT_W-1:0] tx_ch_slot;
   reg  [      IPC_DEST_W-1:0] tx_ch_dest;
+  reg  [  UCS_LNK_PORT_W-1:0] tx_ch_src;
+  wire                        tx_hd_seen_hi_ap;
+  wire                        tx_hd_seen_lo_ap;
+  wire                        tx_offer_hi;
+  wire                        tx_offer_lo;
   wire                        tx_prefetch;
   wire                        tx_rd_free;
   wire [  IPC_WORD_IDX_W-1:0] tx_rw_need;
@@ -109,7 +122,7 @@ module ucs_ipc_tx #(
       .cell_valid      (tx_off_vld_q),
       .cell_dest       (tx_off_dest_q),
       .cell_prio       (tx_off_prio_q),
-      .cell_src        (cfg_port),
+      .cell_src        (tx_off_src_q),
       .cell_new        (tx_off_new_q),
       .lnk_tx_rd_en    (tx_lnk_rd_en),
       .lnk_tx_rd_idx   (tx_lnk_rd_idx),
@@ -138,11 +151,18 @@ module ucs_ipc_tx #(
   assign tx_sel = tx_result | (~tx_off_vld_q & ~tx_in_flight_q) |
       (tx_fs_q & tx_late_q[IPC_LAUNCH_DELAY-1] & ~tx_in_flight_q & ~tx_launch);
 
+  // A head popped at this edge leaves its queue; the new head has not been offered.
+  assign tx_hd_seen_hi_ap = tx_hd_seen_hi_q & ~(tx_pop & tx_pop_prio);
+  assign tx_hd_seen_lo_ap = tx_hd_seen_lo_q & ~(tx_pop & ~tx_pop_prio);
+
+  // A cell takes CTRL.PORT at its first offer and keeps it for every later offer (resend,
+  // return after a replacement or after ENABLE), so its tag never changes without cell_new.
   always @(*) begin
     tx_ch_vld  = 1'b0;
     tx_ch_prio = 1'b1;
     tx_ch_slot = que_head_hi_ap;
     tx_ch_dest = {IPC_DEST_W{1'b0}};
+    tx_ch_src  = tx_hd_seen_hi_ap ? tx_hd_src_hi_q : cfg_port;
     if (cfg_enable) begin
       if (que_fill_hi_ap != TX_FILL_ZERO) begin
         tx_ch_vld  = 1'b1;
@@ -152,20 +172,27 @@ module ucs_ipc_tx #(
         tx_ch_prio = 1'b0;
         tx_ch_slot = que_head_lo_ap;
         tx_ch_dest = que_dest_lo_ap;
+        tx_ch_src  = tx_hd_seen_lo_ap ? tx_hd_src_lo_q : cfg_port;
       end
     end
   end
 
+  assign tx_offer_hi = tx_sel & tx_ch_vld & tx_ch_prio;
+  assign tx_offer_lo = tx_sel & tx_ch_vld & ~tx_ch_prio;
+
   // Word 0 of a newly offered cell is read at once; a resend keeps the head word it has.
   assign tx_prefetch = tx_sel & tx_ch_vld & (~tx_off_vld_q | tx_pop | (tx_ch_slot != tx_off_slot_q));
 
-  // Ring words: 1 and 2 at once, word j once word j - 2 has been served
-  assign tx_rd_free = ~tx_rd_req | tx_rd_gnt;
+  // Ring words: 1 at the launch, 2 once 1 is read, word j once word j - 2 has been served
+  assign tx_rd_free = ~tx_rd_req_q | tx_rd_gnt;
   assign tx_rw_need = tx_rw_next_q - TX_WORD_ONE - TX_WORD_ONE;
   assign tx_ring_issue = tx_in_flight_q & ~tx_result & ~tx_launch & tx_rd_free &
       (tx_rw_next_q <= IPC_WORD_LAST) &
       ((tx_rw_next_q <= IPC_WORD_SECOND) | (tx_served_nx >= tx_rw_need));
   assign tx_rd_addr = {tx_rd_slot_q, tx_rd_word_q};
+  // The port sees the request except at the edge after a read, so that reads are two edges
+  // apart, and at the edge of a cut pulse, so that a cut launch reads nothing after its cut.
+  assign tx_rd_req = tx_rd_req_q & ~tx_land_q & ~tx_cut;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,6 +201,11 @@ module ucs_ipc_tx #(
       tx_off_new_q    <= 1'b0;
       tx_off_slot_q   <= {SLOT_W{1'b0}};
       tx_off_dest_q   <= {IPC_DEST_W{1'b0}};
+      tx_off_src_q    <= {UCS_LNK_PORT_W{1'b0}};
+      tx_hd_seen_hi_q <= 1'b0;
+      tx_hd_src_hi_q  <= {UCS_LNK_PORT_W{1'b0}};
+      tx_hd_seen_lo_q <= 1'b0;
+      tx_hd_src_lo_q  <= {UCS_LNK_PORT_W{1'b0}};
       tx_in_flight_q  <= 1'b0;
       tx_infl_slot_q  <= {SLOT_W{1'b0}};
       tx_infl_prio_q  <= 1'b0;
@@ -181,7 +213,7 @@ module ucs_ipc_tx #(
       tx_held_slot_q  <= {SLOT_W{1'b0}};
       tx_fs_q         <= 1'b0;
       tx_late_q       <= {IPC_LAUNCH_DELAY{1'b0}};
-      tx_rd_req       <= 1'b0;
+      tx_rd_req_q     <= 1'b0;
       tx_rd_slot_q    <= {SLOT_W{1'b0}};
       tx_rd_word_q    <= IPC_WORD_HDR;
       tx_land_q       <= 1'b0;
@@ -208,25 +240,34 @@ module ucs_ipc_tx #(
         tx_off_prio_q <= tx_ch_prio;
         tx_off_slot_q <= tx_ch_slot;
         tx_off_dest_q <= tx_ch_dest;
+        tx_off_src_q  <= tx_ch_src;
         tx_off_new_q  <= tx_ch_vld & tx_held_nx & (tx_ch_slot != tx_held_slot_nx);
+      end
+      tx_hd_seen_hi_q <= tx_offer_hi | tx_hd_seen_hi_ap;
+      tx_hd_seen_lo_q <= tx_offer_lo | tx_hd_seen_lo_ap;
+      if (tx_offer_hi) begin
+        tx_hd_src_hi_q <= tx_ch_src;
+      end
+      if (tx_offer_lo) begin
+        tx_hd_src_lo_q <= tx_ch_src;
       end
       // Read requests: the head word first, a launch restarts the ring, then ring words
       tx_land_q       <= tx_rd_req & tx_rd_gnt;
       tx_land_head_q  <= (tx_rd_word_q == IPC_WORD_HDR);
       tx_land_entry_q <= tx_rd_word_q[0];
       if (tx_prefetch) begin
-        tx_rd_req    <= 1'b1;
+        tx_rd_req_q  <= 1'b1;
         tx_rd_slot_q <= tx_ch_slot;
         tx_rd_word_q <= IPC_WORD_HDR;
       end else if (tx_launch) begin
-        tx_rd_req    <= 1'b1;
+        tx_rd_req_q  <= 1'b1;
         tx_rd_slot_q <= tx_off_slot_q;
         tx_rd_word_q <= IPC_WORD_FIRST;
       end else if (tx_ring_issue) begin
-        tx_rd_req    <= 1'b1;
+        tx_rd_req_q  <= 1'b1;
         tx_rd_word_q <= tx_rw_next_q;
       end else if (tx_rd_gnt | tx_result) begin
-        tx_rd_req <= 1'b0;
+        tx_rd_req_q <= 1'b0;
       end
       if (tx_launch) begin
         tx_rw_next_q <= IPC_WORD_SECOND;
