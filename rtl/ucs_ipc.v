@@ -288,6 +288,7 @@ module ucs_ipc #(
   );
 
   ucs_ipc_hec #(
+      .HDR_FORMAT  (HDR_FORMAT),
       .TBL_VPI_BITS(TBL_VPI_BITS),
       .TBL_VCI_BITS(TBL_VCI_BITS),
       .TBL_AW      (TBL_AW)

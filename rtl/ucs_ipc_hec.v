@@ -2,6 +2,7 @@
 // its HEC in two CRC stages, the 40-way single-bit match, the corrected header, the
 // unassigned/idle test and the table index; every entry passes through its four stages.
 module ucs_ipc_hec #(
+    parameter integer HDR_FORMAT   = 0,
     parameter integer TBL_VPI_BITS = 2,
     parameter integer TBL_VCI_BITS = 6,
     parameter integer TBL_AW       = 8
@@ -28,6 +29,9 @@ module ucs_ipc_hec #(
   localparam integer HEC_HDR_BITS = UCS_ATM_HEADER_W;
   localparam integer HEC_BITS = UCS_LIB_CRC8_W;
   localparam [HEC_BITS-1:0] HEC_ZERO = 8'h00;
+  // Unassigned: zero under the mask of the block's header format
+  localparam [HEC_HDR_BITS-1:0] HEC_UNASSIGNED_MASK = (HDR_FORMAT == UCS_ATM_FORMAT_NNI) ?
+      UCS_ATM_UNASSIGNED_MASK_NNI : UCS_ATM_UNASSIGNED_MASK_UNI;
 
   // Syndrome of a single flipped header bit: the CRC of the word with only that bit set
   // (the coset cancels), computed bit-serially at elaboration.
@@ -76,6 +80,7 @@ module ucs_ipc_hec #(
   reg  [   IPC_HEC_W-1:0] hec_class_d;
   wire [            31:0] hec_corr;
   wire [      TBL_AW-1:0] hec_index;
+  wire                    hec_unassigned;
   genvar bit_i;
 
   ucs_lib_crc8 u_crc_o1 (
@@ -121,6 +126,9 @@ module ucs_ipc_hec #(
 
   // Corrected header (a mask of zero for no error, a multi-bit error, or a HEC-bit error)
   assign hec_corr = hec_word_s3 ^ hec_mask_s3;
+  // Unassigned or idle: a masked zero test and a compare side by side, one compare deep
+  assign hec_unassigned = ((hec_corr & HEC_UNASSIGNED_MASK) == {HEC_HDR_BITS{1'b0}}) |
+      (hec_corr == UCS_ATM_IDLE_HEADER);
   // The index takes the low VPI bits (from bit 20 in both formats) above the low VCI bits.
   if (TBL_VPI_BITS == 0) begin : g_idx_vci
     assign hec_index = hec_corr[UCS_ATM_VCI_LSB+:TBL_VCI_BITS];
@@ -167,7 +175,7 @@ module ucs_ipc_hec #(
     hec_class_s4      <= hec_class_s3;
     // A DATA entry keeps its word; a header entry carries the corrected header on
     hec_word_s4       <= (hec_kind_s3 == IPC_ENT_HDR) ? hec_corr : hec_word_s3;
-    hec_unassigned_s4 <= ((hec_corr & UCS_ATM_UNASSIGNED_MASK) == {UCS_ATM_HEADER_W{1'b0}});
+    hec_unassigned_s4 <= hec_unassigned;
     hec_index_s4      <= hec_index;
   end
 

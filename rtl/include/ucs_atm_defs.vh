@@ -33,7 +33,10 @@ localparam integer UCS_ATM_CLP_BIT = 0;
 localparam integer UCS_ATM_FORMAT_UNI = 0;
 localparam integer UCS_ATM_FORMAT_NNI = 1;
 
-// Unassigned (CLP 0) and idle (CLP 1) cells: every header bit but CLP is zero (I.361, I.432).
-localparam [UCS_ATM_HEADER_W-1:0] UCS_ATM_UNASSIGNED_MASK = 32'hFFFF_FFFE;
+// Unassigned cell, I.361's pre-assigned header: VPI 0, VCI 0 and CLP 0, the GFC bits (UNI)
+// and the PT bits free, so a header is unassigned when it is zero under its format's mask.
+localparam [UCS_ATM_HEADER_W-1:0] UCS_ATM_UNASSIGNED_MASK_UNI = 32'h0FFF_FFF1;
+localparam [UCS_ATM_HEADER_W-1:0] UCS_ATM_UNASSIGNED_MASK_NNI = 32'hFFFF_FFF1;
+// Idle cell (I.432): this header in both formats.
 localparam [UCS_ATM_HEADER_W-1:0] UCS_ATM_IDLE_HEADER = 32'h0000_0001;
 // verilator lint_on UNUSEDPARAM
