@@ -1192,8 +1192,10 @@ alone.
    ``a_utp_enable_has_count``     inside a cell
    ``a_utp_octet_after_enable``,  an octet is taken exactly one edge after a low enable, and
    ``a_utp_push_after_octet``     pushed at the next edge
-   ``a_utp_start_on_clav``,       the enable falls only on ``utp_rx_clav`` with ``ENABLE``, rises
-   ``a_utp_stop_at_boundary``     only after a cell's 53rd enable
+   ``a_utp_start_on_clav``,       the enable falls only on ``utp_rx_clav`` with ``ENABLE`` at a cell
+   ``a_utp_stop_at_boundary``     boundary, or on an octet with ``utp_rx_soc``, which starts a cell
+                                  wherever it comes (section 3.1); it rises only after a cell's
+                                  53rd enable
    ``a_que_fill_range``,          queues: fill within ``0 .. SLOTS``, head and tail inside their
    ``a_que_ptr_range``            slot range
    ``a_que_fill_hi_ptrs``,        fill equal to the pointer distance modulo the slots

@@ -1,6 +1,7 @@
 // Bound checker of the input port controller's UTOPIA receive side: the enable count stays
 // within a cell, an octet is taken exactly one edge after a low enable and pushed at the next,
-// the enable falls only on a cell available and rises only at a cell boundary.
+// the enable falls only on a cell available at a cell boundary or on a start flag (which starts
+// a cell wherever it comes) and rises only at a cell boundary.
 module ucs_ipc_utp_chk (
     input logic       line_clk,
     input logic       line_rst_n,
@@ -19,6 +20,12 @@ module ucs_ipc_utp_chk (
       .rst_n         (line_rst_n),
       .chk_history_ok(ipc_utp_chk_history_ok)
   );
+
+  // A start flag taken at this edge, and a cell boundary of the enable count
+  logic ipc_utp_chk_soc_taken;
+  logic ipc_utp_chk_boundary;
+  assign ipc_utp_chk_soc_taken = utp_exp_q && utp_rx_soc;
+  assign ipc_utp_chk_boundary  = (utp_cnt_q == 6'd0) || (utp_cnt_q == 6'd53);
 
   default clocking ipc_utp_chk_cb @(posedge line_clk);
   endclocking
@@ -43,9 +50,14 @@ module ucs_ipc_utp_chk (
   assert property (##1 (utp_wr_en == $past(utp_exp_q)))
   else $error("ipc: FIFO push not one edge after its octet");
 
+  // A start flag restarts the enables whatever utp_rx_clav and the enable bit show.
   a_utp_start_on_clav :
-  assert property ($fell(utp_rx_enb_n) |-> $past(utp_rx_clav && utp_en))
-  else $error("ipc: transfer started without a cell available");
+  assert property ($fell(
+      utp_rx_enb_n
+  ) |-> $past(
+      ipc_utp_chk_soc_taken || (ipc_utp_chk_boundary && utp_rx_clav && utp_en)
+  ))
+  else $error("ipc: transfer started without a cell available or a start flag");
 
   a_utp_stop_at_boundary :
   assert property ($rose(
