@@ -503,7 +503,7 @@ by 0 or 1 and saturates), ``ucs_fsg_skew_chk`` (a commit for edge ``E + 8`` afte
 frame end and at no other time, frame ends at least 57 cycles apart, the snapshot stable
 between them, earliest, latest, skew, counts and skew threshold equal to the checker's own
 reduction of the snapshot), and the common APB3 protocol checker on the slave port. None
-of them checks across a reset.
+of them checks across a reset, not even a pulse that falls and rises between two edges.
 
 12. Verification targets
 ========================

@@ -1187,7 +1187,9 @@ alone.
    ============================== =================================================================
    assertion                      what
    ============================== =================================================================
-   ``ucs_apb_chk``                APB3 protocol on the top's slave port (master and slave sides)
+   ``ucs_apb_chk``                APB3 protocol on the top's slave port (master and slave sides); a
+                                  check that looks one edge back is not judged across a reset
+                                  pulse that falls and rises between two edges
    ``a_utp_cnt_range``,           line side: the enable count within 0 .. 53, the enable low only
    ``a_utp_enable_has_count``     inside a cell
    ``a_utp_octet_after_enable``,  an octet is taken exactly one edge after a low enable, and

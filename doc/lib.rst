@@ -658,9 +658,10 @@ assertions in clocked or event blocks, and report with ``$error``.
    ``ucs_lib_async_fifo_chk``   user: no ``wr_en`` while ``wr_full``, no ``rd_en`` while
                                 ``rd_empty``, no reset of one side alone (checked from the
                                 first time both resets are seen high together); design: each
-                                Gray
-                                pointer changes in at most one bit per edge of its own clock and
-                                is the Gray code of its binary pointer, the number of words
+                                Gray pointer changes in at most one bit per edge of its own clock
+                                (not judged at the edge after a reset pulse that no edge sampled,
+                                which cleared the pointer unseen) and is the Gray code of its
+                                binary pointer, the number of words
                                 ``wr_ptr - rd_ptr`` never exceeds ``DEPTH`` (checked at both
                                 clocks, so a reader passing the writer is caught as well),
                                 ``wr_full`` low implies room, ``rd_empty`` low implies a word

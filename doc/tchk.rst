@@ -729,8 +729,8 @@ library and link checkers in ``rtl/checkers/tchk_checkers.f``):
 
 The receiver's checker and the checkers of the two library cells the block uses
 (``ucs_lib_crc8`` inside the receiver, ``ucs_lib_prbs31``) are bound as well, through their
-own bind files. The checkers' history pauses for two edges after a reset
-pulse between edges.
+own bind files. After a reset pulse between edges the checks that look back pause: for two
+edges, the APB checker's (which look one edge back) for one.
 
 The block bench, its reference model and its tests are written from this document alone,
 independently of the RTL. The bring-up system bench (generator, fabric,

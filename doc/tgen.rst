@@ -828,7 +828,7 @@ protocol checker. They read the units' ports and assert:
    ``ucs_apb_chk``               the APB3 protocol on the top's slave port
    ============================= ================================================================
 
-None of them checks across a reset.
+None of them checks across a reset, not even a pulse that falls and rises between two edges.
 
 13. Checks
 ==========

@@ -1,3 +1,4 @@
+rtl/checkers/ucs_chk_pulse_guard.sv
 rtl/checkers/ucs_lib_sync_chk.sv
 rtl/checkers/ucs_lib_async_fifo_chk.sv
 rtl/checkers/ucs_lib_ram_sp_chk.sv

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/checkers/ucs_chk_pulse_guard.sv
 rtl/checkers/ucs_apb_chk.sv
 rtl/checkers/ucs_lib_sync_chk.sv
 rtl/checkers/ucs_lib_async_fifo_chk.sv

@@ -1,5 +1,7 @@
 // AMBA APB3 protocol checker, bound to the slave port of every companion block: the
-// master's phase sequence and stability (driven by the bench) and the slave's responses.
+// master's phase sequence and stability (driven by the bench) and the slave's responses. A
+// reset pulse between two edges ends a transfer unseen by the clock, so a check that looks
+// back across such a pulse is not judged.
 // Shared by several checker lists, so one simulation may read this file more than once.
 `ifndef UCS_APB_CHK_SV
 `define UCS_APB_CHK_SV
@@ -22,19 +24,37 @@ module ucs_apb_chk #(
   wire apb_done = apb_access && pready;
   wire [ADDR_W+DATA_W+1:0] apb_controls = {penable, pwrite, paddr, pwdata};
 
+  // The longest history of a check is one edge (|=> and $stable).
+  localparam int ApbHistoryDepth = 1;
+  logic apb_chk_history_ok;
+  ucs_chk_pulse_guard #(
+      .HISTORY_DEPTH(ApbHistoryDepth)
+  ) u_apb_pulse_guard (
+      .clk           (pclk),
+      .rst_n         (presetn),
+      .chk_history_ok(apb_chk_history_ok)
+  );
+  wire apb_history_lost = !apb_chk_history_ok;
+
+  // Assertions sample the asynchronous reset at the clock only to switch themselves off.
+  // verilator lint_off SYNCASYNCNET
+
   // Master side: a transfer is a setup cycle, then access cycles until PREADY.
   a_enable_needs_sel :
   assert property (@(posedge pclk) disable iff (!presetn) penable |-> psel);
   a_setup_then_access :
-  assert property (@(posedge pclk) disable iff (!presetn) (psel && !penable) |=> apb_access);
+  assert property (@(posedge pclk) disable iff (!presetn)
+      (psel && !penable) |=> apb_access || apb_history_lost);
   a_wait_holds_access :
-  assert property (@(posedge pclk) disable iff (!presetn) (apb_access && !pready) |=> apb_access);
+  assert property (@(posedge pclk) disable iff (!presetn)
+      (apb_access && !pready) |=> apb_access || apb_history_lost);
   a_wait_holds_controls :
   assert property (@(posedge pclk) disable iff (!presetn) (apb_access && !pready) |=> $stable(
       apb_controls
-  ));
+  ) || apb_history_lost);
   a_done_ends_enable :
-  assert property (@(posedge pclk) disable iff (!presetn) apb_done |=> !penable);
+  assert property (@(posedge pclk) disable iff (!presetn)
+      apb_done |=> !penable || apb_history_lost);
   a_controls_known :
   assert property (@(posedge pclk) disable iff (!presetn) psel |-> !$isunknown(apb_controls));
 
@@ -55,5 +75,6 @@ module ucs_apb_chk #(
   cover property (@(posedge pclk) disable iff (!presetn) apb_done && !pwrite);
   c_write :
   cover property (@(posedge pclk) disable iff (!presetn) apb_done && pwrite);
+  // verilator lint_on SYNCASYNCNET
 endmodule
 `endif

@@ -1,6 +1,7 @@
 // Bound checker of the asynchronous FIFO: the user never writes when full, never reads when
 // empty and never resets one side alone; the Gray pointers move one bit per edge of their
-// own clock; the FIFO never holds more than DEPTH words nor fewer than none.
+// own clock; the FIFO never holds more than DEPTH words nor fewer than none. A reset pulse
+// between two edges clears a pointer unseen by its clock: its step check skips the next edge.
 `ifndef UCS_LIB_ASYNC_FIFO_CHK_SV
 `define UCS_LIB_ASYNC_FIFO_CHK_SV
 module ucs_lib_async_fifo_chk #(
@@ -26,6 +27,27 @@ module ucs_lib_async_fifo_chk #(
   logic             lib_fifo_chk_armed;  // both resets seen released together once
   logic             lib_fifo_chk_any_low;  // a reset low since both were last high
   logic             lib_fifo_chk_joint;  // both resets low at the same time since then
+
+  // A Gray step looks one edge back.
+  localparam int LibFifoHistoryDepth = 1;
+  logic lib_fifo_chk_wr_history_ok;
+  logic lib_fifo_chk_rd_history_ok;
+  ucs_chk_pulse_guard #(
+      .HISTORY_DEPTH(LibFifoHistoryDepth)
+  ) u_wr_pulse_guard (
+      .clk           (wr_clk),
+      .rst_n         (wr_rst_n),
+      .chk_history_ok(lib_fifo_chk_wr_history_ok)
+  );
+  ucs_chk_pulse_guard #(
+      .HISTORY_DEPTH(LibFifoHistoryDepth)
+  ) u_rd_pulse_guard (
+      .clk           (rd_clk),
+      .rst_n         (rd_rst_n),
+      .chk_history_ok(lib_fifo_chk_rd_history_ok)
+  );
+  wire lib_fifo_chk_wr_step_off = !wr_rst_n || !lib_fifo_chk_wr_history_ok;
+  wire lib_fifo_chk_rd_step_off = !rd_rst_n || !lib_fifo_chk_rd_history_ok;
 
   // Words held, modulo 2 * DEPTH: a reader past the writer shows as more than DEPTH.
   assign lib_fifo_chk_words = lib_fifo_wr_bin_q - lib_fifo_rd_bin_q;
@@ -85,13 +107,13 @@ module ucs_lib_async_fifo_chk #(
     );
 
   a_fifo_wr_gray_one_bit :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) $countones(
+  assert property (@(posedge wr_clk) disable iff (lib_fifo_chk_wr_step_off) $countones(
       lib_fifo_wr_gray_q ^ $past(lib_fifo_wr_gray_q)
   ) <= 1)
   else $error("FIFO: write Gray pointer changed in more than one bit");
 
   a_fifo_rd_gray_one_bit :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) $countones(
+  assert property (@(posedge rd_clk) disable iff (lib_fifo_chk_rd_step_off) $countones(
       lib_fifo_rd_gray_q ^ $past(lib_fifo_rd_gray_q)
   ) <= 1)
   else $error("FIFO: read Gray pointer changed in more than one bit");
