@@ -4,7 +4,8 @@
 // model scoreboards its pins, the real element or fabric acknowledgement deciding delivery;
 // the bench checks conservation: every queued cell leaves exactly once, at the port its
 // connection names, with its translated header, payload and link CRC, in order per
-// connection, or is counted as a retry-limit drop; nothing else leaves.
+// connection, or is counted as a retry-limit drop; nothing else leaves. Unassigned, idle and
+// other VPI 0 / VCI 0 cells mixed in are counted by the bench's own reading of the rule.
 module ucs_ipc_sys_tb #(
     parameter int FABRIC = 0
 );
@@ -371,6 +372,25 @@ module ucs_ipc_sys_tb #(
   int next_id = 1;
   int retry_limit = 0;
   int hot_port = -1, hot_pct = 0;
+  // Cells that are never queued: unassigned, idle, and VPI 0 / VCI 0 cells that are neither
+  // (looked up at index 0, whose connection has another VPI or VCI: a miss); per port what
+  // the controller must count, and the last miss's header
+  int unlooked_pct = 0;
+  int next_drop_id = 1;
+  longint exp_unassigned[Ports], exp_miss[Ports];
+  logic [31:0] exp_miss_hdr[Ports];
+  int cov_unassigned_fields = 0, cov_idle = 0, cov_zero_vpi_vci_miss = 0;
+  localparam int DropIdBase = 32'h4000_0000;  // ids of cells that must never be stored
+
+  // Dropped without a lookup (input port controller specification, "Unassigned and idle
+  // cells"): unassigned is VPI 0, VCI 0 and CLP 0 whatever the GFC and PT bits (ITU-T I.361),
+  // idle the header 0x0000_0001 (I.432). From the UNI header's fields, which this bench sends.
+  function automatic bit dropped_unlooked(logic [31:0] h);
+    logic [ 7:0] vpi = h[27:20];
+    logic [15:0] vci = h[19:4];
+    if (h == 32'h0000_0001) return 1'b1;
+    return vpi == 8'h00 && vci == 16'h0000 && h[0] == 1'b0;
+  endfunction
 
   function automatic void make_table();
     for (int index = 0; index < TblEntries; index++) begin
@@ -426,8 +446,10 @@ module ucs_ipc_sys_tb #(
         break;
     end
     gfc = 4'($urandom);
-    pt = 3'($urandom);
-    h = {gfc, conns[index].vpi[7:0], conns[index].vci, pt, 1'b0};
+    pt  = 3'($urandom);
+    h   = {gfc, conns[index].vpi[7:0], conns[index].vci, pt, 1'b0};
+    // a connection's VPI and VCI are never both 0 (make_table)
+    if (dropped_unlooked(h)) fail($sformatf("bench: connection header %h is unassigned", h));
     payload[0] = 8'(next_id >> 24);
     payload[1] = 8'(next_id >> 16);
     payload[2] = 8'(next_id >> 8);
@@ -449,6 +471,74 @@ module ucs_ipc_sys_tb #(
     sent_by_id[next_id] = rec;
     next_id++;
   endfunction
+
+  // A cell with VPI 0 and VCI 0: unassigned with GFC and PT drawn, idle, or CLP 1 with a GFC
+  // or PT other than 0 (a lookup that misses). Its id (first four payload octets) is one that
+  // no connection's cell uses, so that a stored copy fails as a cell of unknown id. The port
+  // is an int of which the port count's width is used.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic void push_unlooked(int port, int gap);
+    logic [31:0] h;
+    logic [7:0] payload[48];
+    cell_req_t req;
+    int kind = $urandom_range(0, 3);
+    logic [3:0] gfc = 4'($urandom);
+    logic [2:0] pt = 3'($urandom);
+    if (kind == 0) begin
+      h = 32'h0000_0001;
+    end else if (kind == 1) begin
+      if (gfc == 0 && pt == 0) pt = 3'($urandom_range(1, 7));
+      h = {gfc, 8'h00, 16'h0000, pt, 1'b1};
+    end else begin
+      h = {gfc, 8'h00, 16'h0000, pt, 1'b0};
+    end
+    if (dropped_unlooked(h)) begin
+      exp_unassigned[port]++;
+      if (h == 32'h0000_0001) cov_idle++;
+      else if (gfc != 0 && pt != 0) cov_unassigned_fields++;
+    end else begin
+      exp_miss[port]++;
+      exp_miss_hdr[port] = h;
+      cov_zero_vpi_vci_miss++;
+    end
+    payload[0] = 8'((DropIdBase + next_drop_id) >> 24);
+    payload[1] = 8'((DropIdBase + next_drop_id) >> 16);
+    payload[2] = 8'((DropIdBase + next_drop_id) >> 8);
+    payload[3] = 8'(DropIdBase + next_drop_id);
+    next_drop_id++;
+    /*verilator unroll_disable*/
+    for (int k = 4; k < 48; k++) payload[k] = 8'($urandom);
+    /*verilator unroll_disable*/
+    for (int octet = 0; octet < 4; octet++) req.words.push_back({octet == 0, h[31-8*octet-:8]});
+    req.words.push_back({1'b0, ucs_ipc_hec::hec_of(h)});
+    /*verilator unroll_disable*/
+    for (int k = 0; k < 48; k++) req.words.push_back({1'b0, payload[k]});
+    req.gap = gap;
+    cell_req[port].push_back(req);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The counters and registers that the unlooked cells decide, read over APB at the end
+  // against the bench's counts (the models judge the same reads); no interrupt is enabled, so
+  // STATUS.MISS is read directly (specification, "Registers" and "Status and interrupts").
+  task automatic check_unlooked(int port);
+    logic [31:0] value;
+    // verilator lint_off UNUSEDSIGNAL
+    logic err;
+    // verilator lint_on UNUSEDSIGNAL
+    vapb[port].read(RegCntBase + 12'(4 * CntUnassigned), value, err);
+    if (longint'(value) != exp_unassigned[port])
+      fail($sformatf("port %0d: UNASSIGNED %0d, %0d sent", port, value, exp_unassigned[port]));
+    vapb[port].read(RegCntBase + 12'(4 * CntMiss), value, err);
+    if (longint'(value) != exp_miss[port])
+      fail($sformatf("port %0d: MISS %0d, %0d sent", port, value, exp_miss[port]));
+    vapb[port].read(RegMissHdr, value, err);
+    if (value !== exp_miss_hdr[port])
+      fail($sformatf("port %0d: MISS_HDR %h, expected %h", port, value, exp_miss_hdr[port]));
+    vapb[port].read(RegStatus, value, err);
+    if (value[StMiss] !== (exp_miss[port] != 0))
+      fail($sformatf("port %0d: STATUS %h after %0d misses", port, value, exp_miss[port]));
+  endtask
 
   task automatic wait_clk(int edges);
     repeat (edges) @(negedge clk);
@@ -475,6 +565,12 @@ module ucs_ipc_sys_tb #(
     void'($value$plusargs("short_pct=%d", short_pct));
     void'($value$plusargs("hot=%d", hot_port));
     void'($value$plusargs("hot_pct=%d", hot_pct));
+    void'($value$plusargs("unlooked_pct=%d", unlooked_pct));
+    for (int port = 0; port < Ports; port++) begin
+      exp_unassigned[port] = 0;
+      exp_miss[port] = 0;
+      exp_miss_hdr[port] = 32'h0;  // MISS_HDR's reset value
+    end
     line_phase_ps = longint'($urandom_range(0, int'(LinePs) - 1));
     for (int port = 0; port < Ports; port++) begin
       models[port] = new(0, 2, 6, 8, 8);
@@ -510,8 +606,11 @@ module ucs_ipc_sys_tb #(
     to_next_fs = 5;
     for (int n = 0; n < cells_per_port; n++) begin
       /*verilator unroll_disable*/
-      for (int port = 0; port < Ports; port++)
-      push_cell(port, $urandom_range(0, 3) == 0 ? $urandom_range(0, gap_max) : 0);
+      for (int port = 0; port < Ports; port++) begin
+        if (unlooked_pct > 0 && $urandom_range(0, 99) < unlooked_pct)
+          push_unlooked(port, $urandom_range(0, 3) == 0 ? $urandom_range(0, gap_max) : 0);
+        push_cell(port, $urandom_range(0, 3) == 0 ? $urandom_range(0, gap_max) : 0);
+      end
     end
     while (!all_drained()) @(negedge clk);
     short_pct = 0;
@@ -557,6 +656,14 @@ module ucs_ipc_sys_tb #(
       $display("METRIC ipc_sys_frames %0d", frames);
       $display("METRIC ipc_sys_last_apb_wait %0d", g_port[0].apb.last_wait_cycles);
       if (seen_not_stored == 0 && ack_pct < 100) fail("no cell was refused by a negative level");
+      /*verilator unroll_disable*/
+      for (int port = 0; port < Ports; port++) check_unlooked(port);
+      $display("METRIC ipc_sys_unassigned_with_gfc_pt %0d", cov_unassigned_fields);
+      $display("METRIC ipc_sys_idle %0d", cov_idle);
+      $display("METRIC ipc_sys_zero_vpi_vci_misses %0d", cov_zero_vpi_vci_miss);
+      if (unlooked_pct > 0 && (cov_unassigned_fields == 0 || cov_idle == 0 || cov_zero_vpi_vci_miss == 0))
+        fail(
+            "unlooked cells: an unassigned cell with GFC and PT set, an idle cell or a miss never sent");
     end
     finish_test(1, "");
   end

@@ -13,7 +13,7 @@ package ucs_pcsys_sb_pkg;
     KindGood,
     KindHecOneBit,   // single header bit flipped: corrected with correction on, else dropped
     KindHecMulti,    // two header bits flipped: always dropped as an HEC error
-    KindUnassigned,  // header all zero but CLP, correct HEC
+    KindUnassigned,  // unassigned (VPI 0, VCI 0, CLP 0, any GFC and PT) or idle, correct HEC
     KindMiss,        // VPI/VCI of no connection, correct HEC
     KindShort,       // fewer than 53 bytes before the next start of cell
     KindLong         // more than 53 bytes
@@ -141,6 +141,46 @@ package ucs_pcsys_sb_pkg;
                                     bit clp);
       if (nni) return {vpi, vci, pt, clp};
       return {gfc, vpi[7:0], vci, pt, clp};
+    endfunction
+
+    // A header that the input port controller drops as unassigned or idle without a lookup
+    // (its specification, "Unassigned and idle cells"): the unassigned cell of ITU-T I.361 is
+    // VPI 0, VCI 0 and CLP 0 whatever the GFC (UNI) and PT bits; the idle cell of I.432 is the
+    // header 0x0000_0001. Computed from the header's fields.
+    function bit dropped_unlooked(bit [31:0] header);
+      bit [11:0] vpi;
+      bit [15:0] vci;
+      vpi = nni ? header[31:20] : {4'h0, header[27:20]};
+      vci = header[19:4];
+      if (header == 32'h0000_0001) return 1'b1;
+      return vpi == 0 && vci == 0 && header[0] == 1'b0;
+    endfunction
+
+    // The rule against the worked headers of the specification and of I.361: returns what is
+    // wrong, or an empty string
+    function string rule_problem();
+      bit [31:0] dropped  [$];
+      bit [31:0] looked_up[$];
+      dropped = '{32'h0000_0000, 32'h0000_0001, 32'h0000_0004, 32'h0000_000E};
+      looked_up = '{
+          32'h0000_0003,
+          32'h0000_000F,
+          32'h0000_0010,
+          32'h0010_0000,
+          32'h0000_0005,
+          32'h5000_0001
+      };
+      if (nni) looked_up.push_back(32'h5000_0000);
+      else dropped.push_back(32'h5000_0000);
+      if (nni) looked_up.push_back(32'hF000_000E);
+      else dropped.push_back(32'hF000_000E);
+      foreach (dropped[k])
+      if (!dropped_unlooked(dropped[k]))
+        return $sformatf("header %h not taken as unassigned or idle", dropped[k]);
+      foreach (looked_up[k])
+      if (dropped_unlooked(looked_up[k]))
+        return $sformatf("header %h taken as unassigned or idle", looked_up[k]);
+      return "";
     endfunction
 
     // The header a connection's cell must leave with: VPI and VCI translated, GFC (UNI), PT

@@ -425,8 +425,13 @@ module ucs_pcsys_tb #(
         0: item.kind = KindHecOneBit;
         1: item.kind = KindHecMulti;
         2: begin
-          item.kind   = KindUnassigned;
-          item.header = {31'b0, 1'($urandom)};
+          // unassigned with GFC and PT drawn (both 0 now and then), or idle
+          item.kind = KindUnassigned;
+          if ($urandom_range(0, 3) == 0) item.header = 32'h0000_0001;
+          else
+            item.header = sb.make_header(
+                4'($urandom_range(0, 15)), 12'h000, 16'h0000, 3'($urandom_range(0, 7)), 1'b0
+            );
         end
         3: begin
           item.kind   = KindMiss;
@@ -446,6 +451,11 @@ module ucs_pcsys_tb #(
   // The input port controller took the cell's start: what it must count, and the I.432 mode
   function automatic void cell_handed(int port, pcsys_cell item);
     sb.sent(port, item, $realtime);
+    // only the deliberately unassigned and idle cells are dropped without a lookup: every
+    // other cell has a connection's or a miss's header
+    if ((item.kind == KindUnassigned) != sb.dropped_unlooked(item.header))
+      sys.fail("bench", $sformatf(
+               "port %0d: header %h of a cell of kind %s", port, item.header, item.kind.name()));
     case (item.kind)
       KindShort: exp_short[port]++;
       KindLong:  exp_long[port]++;
@@ -464,10 +474,15 @@ module ucs_pcsys_tb #(
           hec_detect[port] = 1'b1;
         end else begin
           hec_detect[port] = 1'b0;
-          if (item.kind == KindUnassigned) exp_unassigned[port]++;
-          if (item.kind == KindMiss) begin
-            exp_miss[port]++;
-            last_miss[port] = item.header;
+          // dropped by the specification's rule without a lookup, else looked up: a deliberate
+          // miss misses (its VPI and VCI are in no connection)
+          if (item.kind == KindUnassigned || item.kind == KindMiss) begin
+            if (sb.dropped_unlooked(item.header)) begin
+              exp_unassigned[port]++;
+            end else begin
+              exp_miss[port]++;
+              last_miss[port] = item.header;
+            end
           end
         end
       end
@@ -554,6 +569,21 @@ module ucs_pcsys_tb #(
                                   )),
                                   1'b0
                                   ));
+      end
+      // VPI 0 and VCI 0 with CLP 1 and a GFC or PT other than 0: neither unassigned nor idle,
+      // so looked up at index 0, which holds another connection or is written invalid
+      if (!table_taken[p][0]) begin
+        table_taken[p][0] = 1'b1;
+        table_indices[p].push_back(0);
+      end
+      begin
+        bit [3:0] gfc;
+        bit [2:0] pt;
+        do begin
+          gfc = 4'($urandom_range(0, 15));
+          pt  = 3'($urandom_range(0, 7));
+        end while (gfc == 0 && pt == 0);
+        miss_headers[p].push_back(sb.make_header(gfc, 12'h000, 16'h0000, pt, 1'b1));
       end
     end
   endfunction
@@ -880,7 +910,13 @@ module ucs_pcsys_tb #(
     if (problem != "") sys.finish_test(1'b0, {"bench computation: ", problem});
     if (!(test_name inside {"uniform", "perm", "hotspot"}))
       sys.finish_test(1'b0, $sformatf("unknown test %s", test_name));
+    // the bench's unassigned rule in both header formats, though this system runs UNI only
+    sb = new(1, 1'b1);
+    problem = sb.rule_problem();
+    if (problem != "") sys.finish_test(1'b0, {"bench computation, NNI: ", problem});
     sb = new(PORTS, 1'b0);
+    problem = sb.rule_problem();
+    if (problem != "") sys.finish_test(1'b0, {"bench computation, UNI: ", problem});
     arrivals = new(PORTS, frame_len, Launch);
     // High-priority latency bound (start of cell at the input PHY to start of cell at the output
     // PHY), for a high cell that meets no other high cell at an element (the high connections form
