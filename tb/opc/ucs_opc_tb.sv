@@ -2,7 +2,8 @@
 // corrupted, truncated and stray traffic, a UTOPIA PHY model with programmable back-pressure
 // on line_clk, and an APB master; the model checks ack_from_output, irq, pready and every
 // register read, and the cells on UTOPIA against the accepted cells in order, also through
-// resets of one domain alone at any phase; counter flops are deposited near saturation.
+// resets of one domain alone at any phase and pulses that end an APB transfer between two
+// edges; counter flops are deposited near saturation.
 module ucs_opc_tb;
   import ucs_lnk_tx_model_pkg::*;
   import ucs_lnk_rx_model_pkg::*;
@@ -1390,6 +1391,128 @@ module ucs_opc_tb;
     end
   endtask
 
+  // ---------------------------------------------------------------- reset pulse in a transfer
+  // rst_n may be asserted at any time with no minimum low time (specification, "What each
+  // reset clears"), and the APB master is reset with the block: a pulse between two edges
+  // ends the transfer in progress. The block, idle after reset, gets registers away from
+  // their reset values; then an APB write with setup edge s, rst_n low from PulseFallMinPs to
+  // PulseFallMaxPs after s (or after the first access edge s + 1, PREADY low there) and high
+  // again by PulseRiseMaxPs after it, long before the next edge (clk period 2,000 ps); the
+  // master drives PSEL and PENABLE 0 from the next edge. The block is in its reset state at
+  // once (check_idle_after_fall) and reads back the reset values of the register map
+  // (specification, "Map"); no APB protocol check may fire. Fall and width are drawn on the
+  // test's seeded process; every edge time is even, so no line edge (odd ps) meets one.
+  localparam int PulseFallMinPs = 110;
+  localparam int PulseFallMaxPs = 400;
+  localparam int PulseRiseMaxPs = 500;
+  localparam int PulseRepeats = 12;
+  localparam logic [31:0] ResetRxState = 32'h0000_0003;  // RX_OFFSET in use 3, CFG_ERR and ACK 0
+  int pulses_landed = 0, pulses_cfg_err = 0;
+
+  task automatic expect_reset_value(logic [11:0] addr, logic [31:0] expected, string name);
+    logic [31:0] value;
+    reg_read(addr, value);
+    if (value !== expected)
+      fail($sformatf(
+           "reset pulse %0d: %s reads %h after the pulse, its reset value is %h",
+           pulses_landed,
+           name,
+           value,
+           expected
+           ));
+  endtask
+
+  task automatic check_reset_values();
+    expect_reset_value(AddrId, IdValue, "ID");
+    expect_reset_value(AddrCtrl, 32'h0, "CTRL");
+    expect_reset_value(AddrStatus, 32'h0, "STATUS");
+    expect_reset_value(AddrIrqEn, 32'h0, "IRQ_EN");
+    expect_reset_value(AddrRxState, ResetRxState, "RX_STATE");
+    expect_reset_value(AddrQueue, {8'h0, 8'(QUEUE_SLOTS), 16'h0}, "QUEUE");
+    expect_reset_value(AddrHwm, 32'h0, "HWM");
+    for (int k = 0; k < NumCounters; k++)
+      expect_reset_value(counter_addr(k), 32'h0, counter_names[k]);
+  endtask
+
+  task automatic test_reset_pulse(bit in_access);
+    for (int k = 0; k < PulseRepeats; k++) begin
+      logic [11:0] addr;
+      logic [31:0] value;
+      int fall_ps, rise_ps;
+      realtime edge_t, fall_t, rise_t, next_t;
+      bit apb_ok;
+      logic [7:0] offset = 8'($urandom_range(2, 56));
+      bit deploy = 1'($urandom);
+      // away from the reset values: any deployment and a valid offset set while disabled,
+      // then enabled, and some interrupts; every third time an invalid offset first, which
+      // sets STATUS.CFG_ERR
+      if (k % 3 == 2) begin
+        reg_write(AddrCtrl, ctrl_word(1'b0, 8'd1, deploy));
+        repeat (8) @(negedge clk);
+        pulses_cfg_err++;
+      end
+      reg_write(AddrCtrl, ctrl_word(1'b0, offset, deploy));
+      reg_write(AddrCtrl, ctrl_word(1'b1, offset, deploy));
+      reg_write(AddrIrqEn, $urandom_range(1, 63));
+      repeat ($urandom_range(1, 6)) @(negedge clk);
+      // the write that the pulse ends, to a register whose reset value it is not
+      addr = $urandom_range(0, 1) == 0 ? AddrCtrl : AddrIrqEn;
+      value = addr == AddrCtrl ? ctrl_word(1'b0, offset, deploy) : $urandom_range(1, 63);
+      fall_ps = 2 * $urandom_range(PulseFallMinPs / 2, PulseFallMaxPs / 2);
+      rise_ps = 2 * $urandom_range(fall_ps / 2 + 1, PulseRiseMaxPs / 2);
+      apb_lock.get(1);
+      @(negedge clk);
+      apb_handle.psel = 1'b1;
+      apb_handle.penable = 1'b0;
+      apb_handle.pwrite = 1'b1;
+      apb_handle.paddr = addr;
+      apb_handle.pwdata = value;
+      @(posedge clk);
+      edge_t = $realtime;
+      apb_ok = 1'b1;
+      if (in_access) begin
+        @(negedge clk);
+        apb_handle.penable = 1'b1;
+        // PREADY as the first access edge samples it: the wait state
+        if (apb.pready !== 1'b0) apb_ok = 1'b0;
+        @(posedge clk);
+        edge_t = $realtime;
+      end
+      // the delays are drawn at run time and are at least 2 ps
+      // verilator lint_off ZERODLY
+      #(fall_ps * 1ps);
+      fall_t = $realtime;
+      fall_clk_reset();
+      #((rise_ps - fall_ps) * 1ps - ($realtime - fall_t));
+      // verilator lint_on ZERODLY
+      rise_t = $realtime;
+      rise_clk_reset();
+      @(negedge clk);
+      apb_handle.psel = 1'b0;
+      apb_handle.penable = 1'b0;
+      apb_handle.pwrite = 1'b0;
+      @(posedge clk);
+      next_t = $realtime;
+      apb_lock.put(1);
+      if (!apb_ok || !(fall_t > edge_t && rise_t > fall_t &&
+          rise_t <= edge_t + realtime'(PulseRiseMaxPs) * 1ps &&
+          next_t == edge_t + realtime'(2 * ClkHalfPs) * 1ps && rst_n === 1'b1))
+        fail($sformatf(
+             "reset pulse %0d did not land as intended: edge %s at %0t, rst_n low %0t to %0t, next edge %0t%s",
+             k,
+             in_access ? "s + 1" : "s",
+             edge_t,
+             fall_t,
+             rise_t,
+             next_t,
+             apb_ok ? "" : ", PREADY high at the first access edge"
+             ));
+      else pulses_landed++;
+      repeat (2) @(negedge clk);
+      check_reset_values();
+    end
+  endtask
+
   function automatic void require(string name, int count);
     $display("METRIC opc_%s %0d", name, count);
     if (count == 0) fail($sformatf("cover point %s never hit", name));
@@ -1427,6 +1550,11 @@ module ucs_opc_tb;
     model_on = 1;
     if (test_name == "regs") begin
       test_regs();
+      repeat (20) @(negedge clk);
+      return;
+    end
+    if (test_name == "reset_pulse_setup" || test_name == "reset_pulse_access") begin
+      test_reset_pulse(test_name == "reset_pulse_access");
       repeat (20) @(negedge clk);
       return;
     end
@@ -1746,6 +1874,13 @@ module ucs_opc_tb;
       "offset_live": begin
         require("accepted", model.n_accept);
         require("offset_changes", cov_offset_changes);
+      end
+      "reset_pulse_setup", "reset_pulse_access": begin
+        if (pulses_landed != PulseRepeats)
+          fail($sformatf("reset pulse: %0d of %0d pulses landed", pulses_landed, PulseRepeats));
+        require("reset_pulses", pulses_landed);
+        require("reset_pulses_after_cfg_err", pulses_cfg_err);
+        require("reset_clk", cov_clk_reset);
       end
       default: ;
     endcase

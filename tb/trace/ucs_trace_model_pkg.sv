@@ -330,6 +330,7 @@ package ucs_trace_model_pkg;
     int cov_mem_write;
     int cov_reset_cap_running;
     int cov_reset_rpl_running;
+    int cov_reset_pulses;  // resets between two edges that no edge sampled
     int cov_pslverr;
     int cov_loop_capture;
     int cov_stop_over_trigger;
@@ -417,6 +418,7 @@ package ucs_trace_model_pkg;
       cov_mem_write = 0;
       cov_reset_cap_running = 0;
       cov_reset_rpl_running = 0;
+      cov_reset_pulses = 0;
       cov_pslverr = 0;
       cov_loop_capture = 0;
       cov_stop_over_trigger = 0;
@@ -477,6 +479,22 @@ package ucs_trace_model_pkg;
       prdata_known_q = 1'b1;
       drv_q = '0;
       drv_valid_q = 1'b0;
+    endfunction
+
+    // The asynchronous reset (specification, "Reset"), acting on the state of cycle now: the
+    // capture RAM writes from edge first_cut on are cut off.
+    local function void reset_from(int first_cut);
+      if (cap_mem_busy(now)) cov_reset_cap_running++;
+      if (rpl_busy(now)) cov_reset_rpl_running++;
+      foreach (cap_write_edge[k]) if (cap_write_edge[k] >= first_cut) cap_known[k] = 1'b0;
+      reset_state();
+    endfunction
+
+    // A reset pulse that fell and rose after edge now, before the next edge: no edge samples
+    // it, and it clears the same state as a reset at that edge.
+    function void reset_between_edges();
+      reset_from(now + 1);
+      cov_reset_pulses++;
     endfunction
 
     local function void model_error(string msg);
@@ -950,11 +968,7 @@ package ucs_trace_model_pkg;
       bit [73:0] vec;
 
       if (!pins.rst_n) begin
-        if (cap_mem_busy(now)) cov_reset_cap_running++;
-        if (rpl_busy(now)) cov_reset_rpl_running++;
-        // capture RAM writes that the reset cut off
-        foreach (cap_write_edge[k]) if (cap_write_edge[k] >= t) cap_known[k] = 1'b0;
-        reset_state();
+        reset_from(t);
         now = t;
         return;
       end

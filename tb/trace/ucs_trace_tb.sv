@@ -1,6 +1,7 @@
 // Self-checking testbench of ucs_trace: every output pin and every APB response against the
 // reference model on every edge, while the test sequences of the bench package capture, replay,
-// compare, misuse and reset the block; each test must reach its cover counts.
+// compare, misuse and reset the block, also by pulses between two edges that end an APB
+// transfer; each test must reach its cover counts.
 module ucs_trace_tb #(
     parameter int CAP_DEPTH = 1024,
     parameter int RPL_DEPTH = 1024,
@@ -246,6 +247,87 @@ module ucs_trace_tb #(
         #1;
         release_counter(tests.deposit_which);
         tests.deposit_pending = 1'b0;
+      end
+    end
+
+  // APB writes ended by a reset pulse between two edges, for the reset_pulse tests. The master
+  // drives the write's setup phase, and for a pulse after the first access edge its access
+  // phase too; rst_n falls pulse_fall_ps after that edge and rises pulse_rise_ps after it; the
+  // master, reset with the block, drives PSEL and PENABLE 0 from the next edge. The outputs
+  // must be at their reset values while rst_n is low (specification, "Reset"), the model
+  // takes the reset at the fall. The clock period here is 10 ps (time unit 1 ps): a pulse
+  // that falls 110 to 400 ps after the edge and rises by 500 ps at a 2 ns period scales to a
+  // fall at 1 or 2 ps and a rise by 4 ps, at least 2 ps later so that the outputs are checked
+  // while it is low, and all before the falling edge at 5 ps, where the master and this bench
+  // drive their pins. A pulse that lands anywhere else fails the run.
+  task automatic reset_pulse_in_transfer();
+    realtime edge_t, fall_t, rise_t, next_t;
+    bit wait_state = 1'b1;
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b1;
+    apb.paddr = tests.pulse_addr;
+    apb.pwdata = tests.pulse_data;
+    @(posedge clk);
+    edge_t = $realtime;
+    if (tests.pulse_in_access) begin
+      @(negedge clk);
+      apb.penable = 1'b1;
+      // PREADY as the first access edge samples it
+      wait_state  = apb.pready === 1'b0;
+      @(posedge clk);
+      edge_t = $realtime;
+    end
+    // the delays are drawn at run time and are at least 1 ps
+    // verilator lint_off ZERODLY
+    #(tests.pulse_fall_ps * 1ps);
+    fall_t = $realtime;
+    rst_n  = 1'b0;
+    model.reset_between_edges();
+    #1ps;
+    if ({drv_pins(), drv_valid, irq, apb.pready, apb.pslverr, apb.prdata} !== '0)
+      finish_test(1'b0, $sformatf(
+                  "reset pulse at %0t: drive pins %h valid %b irq %b pready %b pslverr %b prdata %h while rst_n is low",
+                  $realtime,
+                  drv_pins(),
+                  drv_valid,
+                  irq,
+                  apb.pready,
+                  apb.pslverr,
+                  apb.prdata
+                  ));
+    #((tests.pulse_rise_ps - tests.pulse_fall_ps - 1) * 1ps);
+    // verilator lint_on ZERODLY
+    rise_t = $realtime;
+    rst_n  = 1'b1;
+    @(negedge clk);
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b0;
+    @(posedge clk);
+    next_t = $realtime;
+    if (!wait_state || !(fall_t > edge_t && rise_t > fall_t &&
+        rise_t < edge_t + realtime'(UCS_TRC_TB_PULSE_RISE_MAX + 1) * 1ps &&
+        next_t == edge_t + 10ps && rst_n === 1'b1))
+      finish_test(1'b0, $sformatf(
+                  "reset pulse did not land as intended: edge %s at %0t, rst_n low %0t to %0t, next edge %0t%s",
+                  tests.pulse_in_access ? "s + 1" : "s",
+                  edge_t,
+                  fall_t,
+                  rise_t,
+                  next_t,
+                  wait_state ? "" : ", PREADY high at the first access edge"
+                  ));
+    tests.pulses_landed++;
+  endtask
+
+  initial
+    forever begin
+      @(negedge clk);
+      #1;
+      if (tests != null && tests.pulse_pending) begin
+        reset_pulse_in_transfer();
+        tests.pulse_pending = 1'b0;
       end
     end
 

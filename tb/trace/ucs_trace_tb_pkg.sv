@@ -14,6 +14,12 @@ package ucs_trace_tb_pkg;
   localparam bit [31:0] UCS_TRC_TB_STATUS_ALL = 32'h0000_00FF;
   localparam bit [31:0] UCS_TRC_TB_SEL_CAPTURE = 32'h8000_0000;
   localparam int UCS_TRC_TB_HISTORY = 32;
+  // Reset pulses a run of the reset_pulse tests, and the pulse's placement after its edge in ps
+  // of the 10 ps clock period (the bench module gives the scaling)
+  localparam int UCS_TRC_TB_PULSES = 12;
+  localparam int UCS_TRC_TB_PULSE_FALL_MIN = 1;
+  localparam int UCS_TRC_TB_PULSE_FALL_MAX = 2;
+  localparam int UCS_TRC_TB_PULSE_RISE_MAX = 4;
   localparam string UCS_TRC_TB_SCRIPT = "tb/trace/trace_text.py";
   localparam string UCS_TRC_TB_CASES = "tests/cases/trace";
 
@@ -116,6 +122,17 @@ package ucs_trace_tb_pkg;
     bit deposit_pending;
     int deposit_which;
     bit [31:0] deposit_value;
+    // An APB write ended by a reset pulse between two edges, done by the bench module, which
+    // alone drives rst_n between edges: after the setup edge or the first access edge, the
+    // pulse's fall and rise in ps after that edge; the module counts the pulses that landed
+    bit pulse_pending;
+    bit pulse_in_access;
+    bit [11:0] pulse_addr;
+    bit [31:0] pulse_data;
+    int pulse_fall_ps;
+    int pulse_rise_ps;
+    int pulses_landed;
+    int pulses_err_set;
 
     function new(ucs_trace_apb bus_h, ucs_trace_model model_h, ucs_trace_tap tap_h, int cap_depth_p,
                  int rpl_depth_p, int repeat_w_p, string name, int unsigned seed_p);
@@ -132,6 +149,14 @@ package ucs_trace_tb_pkg;
       deposit_pending = 1'b0;
       deposit_which = 0;
       deposit_value = '0;
+      pulse_pending = 1'b0;
+      pulse_in_access = 1'b0;
+      pulse_addr = '0;
+      pulse_data = '0;
+      pulse_fall_ps = 0;
+      pulse_rise_ps = 0;
+      pulses_landed = 0;
+      pulses_err_set = 0;
     endfunction
 
     function void fail(string reason);
@@ -1141,6 +1166,100 @@ package ucs_trace_tb_pkg;
       tap.emu_on = 1'b0;
     endtask
 
+    // A value other than the reset value for each register the reset_pulse tests write, within
+    // its fields (specification, "Registers")
+    function bit [31:0] away_from_reset(bit [11:0] addr);
+      case (addr)
+        UCS_TRC_IRQ_EN: return $urandom_range(1, 255);
+        UCS_TRC_CAP_CFG: return {27'h0, 1'b1, 2'b00, 2'($urandom_range(3))};
+        UCS_TRC_CAP_PRE: return $urandom_range(1, cap_depth - 1);
+        UCS_TRC_CAP_TRIG_N, UCS_TRC_RPL_LOOPS: return $urandom_range(2, 1000);
+        UCS_TRC_CMP_DELAY: return $urandom_range(1, UCS_TRC_CMP_DELAY_MAX);
+        UCS_TRC_MEM_ADDR: return UCS_TRC_TB_SEL_CAPTURE | $urandom_range(0, cap_depth - 1);
+        default: return $urandom_range(1, 1000);  // CAP_POST, CMP_SKIP
+      endcase
+    endfunction
+
+    // Every register that a reset sets, read against its reset value in the register map
+    // (specification, "Registers"; PARAMS and the memory windows aside)
+    task expect_reset_values(string when);
+      bit [11:0] zero_regs[$] = '{
+          UCS_TRC_CTRL,
+          UCS_TRC_STATUS,
+          UCS_TRC_IRQ_EN,
+          UCS_TRC_STATE,
+          UCS_TRC_CAP_CFG,
+          UCS_TRC_CAP_PRE,
+          UCS_TRC_CAP_POST,
+          UCS_TRC_CAP_PAT0,
+          UCS_TRC_CAP_PAT1,
+          UCS_TRC_CAP_PAT2,
+          UCS_TRC_CAP_MASK0,
+          UCS_TRC_CAP_MASK1,
+          UCS_TRC_CAP_MASK2,
+          UCS_TRC_CAP_START,
+          UCS_TRC_CAP_COUNT,
+          UCS_TRC_CAP_TRIG_IDX,
+          UCS_TRC_RPL_CFG,
+          UCS_TRC_RPL_LEN,
+          UCS_TRC_CMP_DELAY,
+          UCS_TRC_CMP_SKIP,
+          UCS_TRC_CMP_MASK0,
+          UCS_TRC_CMP_MASK1,
+          UCS_TRC_CMP_VECTORS,
+          UCS_TRC_CMP_MISMATCHES,
+          UCS_TRC_CMP_FIRST_IDX,
+          UCS_TRC_CMP_FIRST_EXP0,
+          UCS_TRC_CMP_FIRST_EXP1,
+          UCS_TRC_CMP_FIRST_ACT0,
+          UCS_TRC_CMP_FIRST_ACT1,
+          UCS_TRC_MEM_ADDR
+      };
+      expect_reg(UCS_TRC_ID, UCS_TRC_ID_VALUE, {"ID ", when});
+      expect_reg(UCS_TRC_CAP_TRIG_N, 32'd1, {"CAP_TRIG_N ", when});
+      expect_reg(UCS_TRC_RPL_LOOPS, 32'd1, {"RPL_LOOPS ", when});
+      foreach (zero_regs[k])
+        expect_reg(zero_regs[k], 32'h0, $sformatf("0x%03h %s", zero_regs[k], when));
+    endtask
+
+    // rst_n may fall at any time and clears all control state asynchronously (specification,
+    // "Reset"); the APB master is reset with the block, so a pulse between two edges ends the
+    // transfer in progress. Registers away from their reset values (every third time a capture
+    // start refused for a zero frame count, which sets STATUS.ERR_ZERO and irq), then a write
+    // ended by a pulse after its setup edge, or after its first access edge with PREADY low;
+    // after each pulse every register reads its reset value.
+    task test_reset_pulse(bit in_access);
+      bit [11:0] targets[$] = '{
+          UCS_TRC_IRQ_EN,
+          UCS_TRC_CAP_CFG,
+          UCS_TRC_CAP_PRE,
+          UCS_TRC_CAP_POST,
+          UCS_TRC_CAP_TRIG_N,
+          UCS_TRC_RPL_LOOPS,
+          UCS_TRC_CMP_DELAY,
+          UCS_TRC_CMP_SKIP,
+          UCS_TRC_MEM_ADDR
+      };
+      for (int k = 0; k < UCS_TRC_TB_PULSES; k++) begin
+        if (k % 3 == 2) begin
+          cap_config(UCS_TRC_KIND_FRAME, 1'b0, 0, 5, 0);
+          command(1 << UCS_TRC_CMD_CAP_START);
+          pulses_err_set++;
+        end
+        foreach (targets[n]) wr(targets[n], away_from_reset(targets[n]));
+        idle($urandom_range(1, 6));
+        pulse_addr = targets[$urandom_range(targets.size()-1)];
+        pulse_data = away_from_reset(pulse_addr);
+        pulse_in_access = in_access;
+        pulse_fall_ps = $urandom_range(UCS_TRC_TB_PULSE_FALL_MIN, UCS_TRC_TB_PULSE_FALL_MAX);
+        pulse_rise_ps = $urandom_range(pulse_fall_ps + 2, UCS_TRC_TB_PULSE_RISE_MAX);
+        pulse_pending = 1'b1;
+        while (pulse_pending) @(negedge bus.vif.pclk);
+        idle(2);
+        expect_reset_values($sformatf("after reset pulse %0d", k));
+      end
+    endtask
+
     // Random initial state (set by the simulator), reset, then a short session
     task test_rand_init();
       bit [95:0] words[$];
@@ -1700,6 +1819,15 @@ package ucs_trace_tb_pkg;
         if (model.cov_reset_cap_running < 3 || model.cov_reset_rpl_running < 2)
           return "reset not seen during a capture and a replay";
         "rand_init": if (model.cov_compared == 0) return "nothing compared after the random start";
+        "reset_pulse_setup", "reset_pulse_access":
+        if (pulses_landed != UCS_TRC_TB_PULSES || model.cov_reset_pulses != UCS_TRC_TB_PULSES ||
+            pulses_err_set == 0)
+          return $sformatf(
+              "%0d of %0d reset pulses landed between their edges (%0d seen by the model)",
+              pulses_landed,
+              UCS_TRC_TB_PULSES,
+              model.cov_reset_pulses
+          );
         "text_replay":
         if (model.cov_end_post + model.cov_end_full == 0) return "no capture in the text test";
         "random":
@@ -1733,6 +1861,8 @@ package ucs_trace_tb_pkg;
         "loop_capture": test_loop_capture();
         "reset_mid": test_reset_mid();
         "rand_init": test_rand_init();
+        "reset_pulse_setup": test_reset_pulse(1'b0);
+        "reset_pulse_access": test_reset_pulse(1'b1);
         "text_replay": test_text_replay();
         "random": begin
           int operations;
