@@ -704,12 +704,15 @@ Cells drawn in a run are ``LIMIT - S_REMAIN`` for a limited run.
 
 ``rst_n`` is asserted asynchronously and released synchronously by the integrator. Low, it
 clears all control state at once: the links at 0x00, every register at its reset value,
-``RUN`` 0, the queues empty, no draw in progress, ``on_prev`` 0, the frame counter 0,
-every flow's sequence number 0 (the store's valid bits; the RAM contents are data and are
-not reset), the counters and status 0, and every transmitter in its reset state. A cell in
+``RUN`` 0, the queues empty, no draw in progress, ``on_prev`` 0, the frame counter 0, every
+flow's sequence number 0 (the store's valid bits; the RAM contents are data and are not
+reset), the counters and status 0, and every transmitter in its reset state. A cell in
 flight when ``rst_n`` falls is lost; the checker counts it from its own reset. After reset
 nothing is drawn until software sets ``RUN`` and a stream's ``ENABLE``, and nothing is
-launched before a frame start.
+launched before a frame start. It may be asserted at any time, with no minimum low time in
+clock cycles: every control flop clears asynchronously, so a pulse that falls and rises
+between two edges resets the block as fully as a long one, and an APB transfer in progress
+is abandoned (the master is reset with the block).
 
 10. Misuse
 ==========

@@ -577,11 +577,14 @@ memory that was never written drives whatever the RAM holds: the block keeps no 
 =========
 
 ``rst_n`` low clears all control state asynchronously: every register of section 8 to its
-reset value, both engines idle, ``drv_*`` and ``drv_valid`` 0, ``irq`` 0, the APB slave ready
-for a new transfer with ``pready``, ``pslverr`` and ``prdata`` 0. The RAM contents, the tap
-register, the coder's open vector, the read-ahead FIFO's words and the comparator's delay
-line data are pure data and are not reset; no output depends on them until an engine has
-written them.
+reset value, both engines idle, ``drv_*`` and ``drv_valid`` 0, ``irq`` 0, the APB slave
+ready for a new transfer with ``pready``, ``pslverr`` and ``prdata`` 0. The RAM contents,
+the tap register, the coder's open vector, the read-ahead FIFO's words and the comparator's
+delay line data are pure data and are not reset; no output depends on them until an engine
+has written them. It may be asserted at any time, with no minimum low time in clock cycles:
+every control flop clears asynchronously, so a pulse that falls and rises between two edges
+resets the block as fully as a long one, and an APB transfer in progress is abandoned (the
+master is reset with the block).
 
 11. Microarchitecture
 =====================

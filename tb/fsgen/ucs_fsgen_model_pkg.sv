@@ -826,6 +826,16 @@ package ucs_fsgen_model_pkg;
       finish_step();
     endfunction
 
+    // A reset pulse that falls and rises between two edges (specification, "Reset"): the block
+    // is in its reset state for the next edge, which samples its inputs as the first edge after
+    // a reset does. The edge count goes on.
+    function void reset_between_edges();
+      step_events = '0;
+      reset_state();
+      for (int e = 0; e < FSG_EV_NUM; e++) if (step_events[e]) event_counts[e]++;
+      step_events = '0;
+    endfunction
+
     local function void finish_step();
       if (pulses.exists(now)) pulses.delete(now);
       for (int k = 0; k < FSG_MAX_OUTPUTS; k++) begin

@@ -1329,6 +1329,141 @@ module ucs_fsgen_tb #(
       require(FSG_EV_RESET_PULSES);
     endtask
 
+    // ---------------------------------------------------------------- reset pulses in transfers
+    // A reset pulse that falls and rises between two edges ends an APB write after its setup
+    // edge s, or after its first access edge s + 1 (pready 0 there, the one wait state). The
+    // master is reset with the block, PRESETn being the bus reset: psel and penable fall with
+    // rst_n, so the next edge samples an idle bus. The pulse window of 110 to 400 ps for the
+    // fall and 500 ps for the rise after an edge, in a 2 ns clock period, is scaled to this
+    // bench's period of 10 units (1 ps each) and rounded to whole units: the fall 1 or 2 units
+    // after the edge, the rise at least 1 unit after the fall and at most 3 units after the
+    // edge, before the falling edge at which the bench drives its inputs.
+    localparam time PulseFallFirst = 1;
+    localparam time PulseFallLast = 2;
+    localparam time PulseRiseLast = 3;
+    localparam time ClkPeriod = 10;
+    localparam int PulseRounds = 8;
+
+    // The output pins at their reset values (specification, "Pins").
+    function automatic void check_reset_pins();
+      check(
+          frame_start_out === '0 && apb.pready === 1'b0 && apb.pslverr === 1'b0 &&
+                apb.prdata === 32'h0 && irq === 1'b0,
+          $sformatf(
+          "reset pulse: with rst_n low frame_start_out %b pready %b pslverr %b prdata %h irq %b, reset values 0",
+          frame_start_out,
+          apb.pready,
+          apb.pslverr,
+          apb.prdata,
+          irq
+          ));
+    endfunction
+
+    // An APB write to addr ended by a reset pulse after its setup edge or its first access
+    // edge. The run fails if the pulse did not land inside that clock period. The drawn delays
+    // are counted out in steps of one unit: a delay whose value Verilator cannot bound away from
+    // zero makes it schedule the design's flops apart and grows the build.
+    task automatic pulse_in_transfer(input bit in_access, input bit [11:0] addr,
+                                     input bit [31:0] data);
+      int  fall_after;
+      int  rise_after;
+      time edge_at;
+      time fell_at;
+      time rose_at;
+      fall_after = $urandom_range(int'(PulseFallFirst), int'(PulseFallLast));
+      rise_after = $urandom_range(fall_after + 1, int'(PulseRiseLast));
+      @(negedge clk);
+      apb.psel = 1'b1;
+      apb.penable = 1'b0;
+      apb.pwrite = 1'b1;
+      apb.paddr = addr;
+      apb.pwdata = data;
+      @(posedge clk);
+      check(rst_n === 1'b1, "reset pulse not placed: rst_n low at the setup edge");
+      if (in_access) begin
+        @(negedge clk);
+        apb.penable = 1'b1;
+        // what the first access edge samples
+        check(apb.pready === 1'b0, "reset pulse not placed: pready high at the first access edge");
+        @(posedge clk);
+      end
+      edge_at = $time;
+      repeat (fall_after) #1;
+      rst_n = 1'b0;
+      apb.psel = 1'b0;
+      apb.penable = 1'b0;
+      model.reset_between_edges();
+      fell_at = $time;
+      repeat (rise_after - fall_after) #1;
+      check_reset_pins();
+      rst_n   = 1'b1;
+      rose_at = $time;
+      @(posedge clk);
+      check(
+          fell_at - edge_at >= PulseFallFirst && fell_at - edge_at <= PulseFallLast &&
+                rose_at - edge_at <= PulseRiseLast && $time - edge_at == ClkPeriod &&
+                rst_n === 1'b1 && apb.psel === 1'b0 && apb.penable === 1'b0,
+          $sformatf(
+          "reset pulse not placed: edge at %0t, rst_n low from %0t to %0t, next edge at %0t with rst_n %b psel %b penable %b",
+          edge_at,
+          fell_at,
+          rose_at,
+          $time,
+          rst_n,
+          apb.psel,
+          apb.penable
+          ));
+    endtask
+
+    // A random value of a register's bits other than its reset value.
+    function automatic bit [31:0] other_than(bit [31:0] bits, bit [31:0] reset_value);
+      bit [31:0] value;
+      do value = $urandom & bits; while (value == reset_value);
+      return value;
+    endfunction
+
+    // An int index: only the bits that select an entry are read
+    // verilator lint_off UNUSEDSIGNAL
+    // Rounds of: FRAME_LEN and another setting written with values other than their reset
+    // values and read back, a write to that setting ended by a pulse, then ID, CTRL and every
+    // setting read back at its reset value from the register map.
+    task automatic test_apb_pulse(input bit in_access);
+      bit [11:0] rw_regs[6] = '{
+          FSG_ADDR_IRQ_EN,
+          FSG_ADDR_TAPS,
+          FSG_ADDR_TEST,
+          FSG_ADDR_LAUNCH,
+          FSG_ADDR_EXPECT,
+          FSG_ADDR_TOL
+      };
+      bit [31:0] rw_bits[6];
+      bit [31:0] rw_reset[6] = '{32'h0, 32'h0, 32'h0000_0102, 32'h0000_0506, 32'd6, 32'h0};
+      int first;
+      rw_bits = '{32'h7F, taps_mask(), 32'hFFFF, 32'h0FFF, 32'hFFFF, 32'hFFFF};
+      first   = $urandom_range(0, 5);
+      for (int round = 0; round < PulseRounds; round++) begin
+        int r;
+        bit [31:0] frame_len;
+        bit [31:0] value;
+        r = (first + round) % 6;
+        // a length the register takes (57 .. 65,535), other than the reset value 64
+        frame_len = $urandom_range(FSG_LEN_MIN, 32'hFFFF);
+        if (frame_len == FSG_RST_FRAME_LEN) frame_len++;
+        value = other_than(rw_bits[r], rw_reset[r]);
+        reg_write(FSG_ADDR_FRAME_LEN, frame_len);
+        reg_write(rw_regs[r], value);
+        reg_expect(FSG_ADDR_FRAME_LEN, frame_len, "reset pulse: FRAME_LEN before the pulse");
+        reg_expect(rw_regs[r], value, "reset pulse: the setting before the pulse");
+        wait_edges($urandom_range(0, 3));
+        pulse_in_transfer(in_access, rw_regs[r], other_than(rw_bits[r], rw_reset[r]));
+        reg_expect(FSG_ADDR_ID, FSG_ID_VALUE, "reset pulse: ID after it");
+        reg_expect(FSG_ADDR_CTRL, 32'h0, "reset pulse: CTRL after it");
+        reg_expect(FSG_ADDR_FRAME_LEN, FSG_RST_FRAME_LEN, "reset pulse: FRAME_LEN after it");
+        foreach (rw_regs[j]) reg_expect(rw_regs[j], rw_reset[j], "reset pulse: a setting after it");
+      end
+    endtask
+    // verilator lint_on UNUSEDSIGNAL
+
     // Random register traffic and link stimulus: the model is the only judge
     task automatic test_random();
       int operations;
@@ -1668,6 +1803,7 @@ module ucs_fsgen_tb #(
       "reset_mid": steps.test_reset_mid();
       "random": steps.test_random();
       "apb_b2b": steps.test_apb_b2b();
+      "apb_pulse_setup", "apb_pulse_access": steps.test_apb_pulse(test_name == "apb_pulse_access");
       "boundary": steps.test_boundary();
       "saturate": steps.test_saturate();
       default: finish_test(1'b0, $sformatf("unknown test %s", test_name));

@@ -98,20 +98,22 @@ module ucs_tchk_tb #(
   // ------------------------------------------------------------------ model and sampling
   tchk_model model = new(NUM_LINKS);
   bit in_rst_n, in_fs, in_psel, in_penable, in_pwrite;
+  realtime last_edge_at;  // the time of the last rising edge
   logic [NUM_LINKS*8-1:0] in_data;
   logic [11:0] in_paddr;
   logic [31:0] in_pwdata;
   // the reset is sampled as data for the model as well as driving the design's reset
   // verilator lint_off SYNCASYNCNET
   always @(posedge clk) begin
-    in_rst_n   <= rst_n;
-    in_fs      <= frame_start;
-    in_data    <= data_in;
-    in_psel    <= apb.psel;
-    in_penable <= apb.penable;
-    in_pwrite  <= apb.pwrite;
-    in_paddr   <= apb.paddr;
-    in_pwdata  <= apb.pwdata;
+    in_rst_n     <= rst_n;
+    last_edge_at <= $realtime;
+    in_fs        <= frame_start;
+    in_data      <= data_in;
+    in_psel      <= apb.psel;
+    in_penable   <= apb.penable;
+    in_pwrite    <= apb.pwrite;
+    in_paddr     <= apb.paddr;
+    in_pwdata    <= apb.pwdata;
   end
   // verilator lint_on SYNCASYNCNET
 
@@ -571,6 +573,11 @@ module ucs_tchk_tb #(
   // ------------------------------------------------------------------ edge loop
   int reset_request = 0;
   bit in_reset = 1;
+  // Reset pulses that the test program put between two edges, and those the model has taken:
+  // the specification's "Reset" clears all control state as soon as rst_n falls, also between
+  // edges, so the model steps the edge before such a pulse as an edge with rst_n low.
+  int pulses_made = 0;
+  int pulses_stepped = 0;
 
   function automatic int next_frame_len();
     if (int'($urandom_range(99, 0)) < early_pct) begin
@@ -621,7 +628,10 @@ module ucs_tchk_tb #(
       @(negedge clk);
       edge_no++;
       for (int k = 0; k < MaxLinks; k++) link_bytes[k] = k < NUM_LINKS ? in_data[8*k+:8] : 8'h00;
-      model.step(in_rst_n, in_fs, link_bytes, in_psel, in_penable, in_pwrite, in_paddr, in_pwdata);
+      // a reset pulse since the last edge that no edge sampled reset the block all the same
+      model.step(in_rst_n && pulses_stepped == pulses_made, in_fs, link_bytes, in_psel, in_penable,
+                 in_pwrite, in_paddr, in_pwdata);
+      pulses_stepped = pulses_made;
       compare_outputs();
       if (reset_request > 0) begin
         rst_n = 1'b0;
@@ -952,6 +962,169 @@ module ucs_tchk_tb #(
     end
     foreach (cls_total[c]) if (cls_total[c] > 0) covers[$sformatf("class_%0d", c)] = cls_total[c];
     foreach (covers[name]) $display("cover %s %0d", name, covers[name]);
+  endtask
+
+  // ------------------------------------------------------------------ reset pulses in transfers
+  // A reset pulse that falls and rises between two edges ends an APB write after its setup
+  // edge s, or after its first access edge s + 1 (pready 0 there, the first of two wait
+  // states). The master is reset with the block, PRESETn being the bus reset: psel and penable
+  // fall with rst_n, so the next edge samples an idle bus. With this bench's 2 ns period the
+  // pulse falls 110 to 400 ps after the edge and rises by 500 ps after it, before the falling
+  // edge at which the bench drives its inputs.
+  localparam realtime PulseFallFirst = 110ps, PulseFallLast = 400ps, PulseRiseLast = 500ps;
+  localparam int PulseRounds = 8;
+  localparam int PulseRegs = 3;  // registers the rounds write in turn
+  localparam logic [31:0] RxOffsetReset = 32'd11;
+  localparam logic [31:0] FrameNumReset = 32'hFFFF_FFFF;
+
+  // Register p of the rounds (link registers of link k), its bits and its reset value, from the
+  // checker specification's register map.
+  function automatic void pulse_reg(int p, int k, output logic [11:0] addr,
+                                    output logic [31:0] bits, output logic [31:0] reset_value);
+    case (p)
+      0: begin
+        addr = AddrIrqEn;
+        bits = 32'h7FF;
+        reset_value = 32'h0;
+      end
+      1: begin
+        addr = lreg(k, OffAckCfg);
+        bits = 32'hFFFF_FF03;
+        reset_value = 32'h8002_0101;  // ALWAYS, K 1, M 2, P 0x80
+      end
+      default: begin
+        addr = lreg(k, OffAckSeed);
+        bits = 32'h7FFF_FFFF;
+        reset_value = 32'h0123_4567;
+      end
+    endcase
+  endfunction
+  // A random value of the register's bits other than its reset value.
+  function automatic logic [31:0] other_than(logic [31:0] bits, logic [31:0] reset_value);
+    logic [31:0] value;
+    do value = $urandom() & bits; while (value == reset_value);
+    return value;
+  endfunction
+  // The output pins at their reset values (checker specification, "Pins").
+  function automatic void check_reset_pins();
+    if (ack_from_output !== '0 || apb.pready !== 1'b0 || apb.pslverr !== 1'b0 ||
+        apb.prdata !== 32'h0 || irq !== 1'b0)
+      fail($sformatf(
+           "reset pulse: with rst_n low ack_from_output %b pready %b pslverr %b prdata %h irq %b, reset values 0",
+           ack_from_output,
+           apb.pready,
+           apb.pslverr,
+           apb.prdata,
+           irq
+           ));
+  endfunction
+
+  // An APB write to addr ended by a reset pulse after its setup edge or its first access edge.
+  // The run fails if the pulse did not land inside that clock period. The drawn delays are
+  // counted out in steps of 1 ps: a delay whose value Verilator cannot bound away from zero
+  // makes it schedule the design's flops apart and grows the build by a sixth.
+  task automatic pulse_in_transfer(bit in_access, logic [11:0] addr, logic [31:0] data);
+    // in whole picoseconds after the edge, the fall at least 1 ps before the rise
+    int fall_ps = int'($urandom_range(int'(PulseFallLast / 1ps), int'(PulseFallFirst / 1ps)));
+    int rise_ps = int'($urandom_range(int'(PulseRiseLast / 1ps), fall_ps + 1));
+    realtime setup_at, edge_at, fell_at, rose_at;
+    @(negedge clk);
+    setup_at = $realtime;
+    apb_handle.psel = 1'b1;
+    apb_handle.penable = 1'b0;
+    apb_handle.pwrite = 1'b1;
+    apb_handle.paddr = addr;
+    apb_handle.pwdata = data;
+    if (in_access) begin
+      @(negedge clk);
+      apb_handle.penable = 1'b1;
+      // what the first access edge samples
+      if (apb.pready !== 1'b0) fail("reset pulse not placed: pready high at the first access edge");
+    end
+    // the edge that the pulse follows comes half a period after this falling edge
+    #(HalfPeriod);
+    repeat (fall_ps) #1ps;
+    // the edge before the pulse: the setup edge, or the first access edge one period later
+    edge_at = last_edge_at;
+    if (edge_at - setup_at != (in_access ? 3 : 1) * HalfPeriod || !in_rst_n || !in_psel ||
+        in_penable != in_access)
+      fail($sformatf(
+           "reset pulse not placed: setup driven at %0t, the edge before the pulse at %0t sampled rst_n %b psel %b penable %b",
+           setup_at,
+           edge_at,
+           in_rst_n,
+           in_psel,
+           in_penable
+           ));
+    rst_n = 1'b0;
+    pulses_made++;
+    apb_handle.psel = 1'b0;
+    apb_handle.penable = 1'b0;
+    fell_at = $realtime;
+    repeat (rise_ps - fall_ps) #1ps;
+    check_reset_pins();
+    rst_n   = 1'b1;
+    rose_at = $realtime;
+    // after the edge that follows the pulse
+    repeat (2) @(negedge clk);
+    if (fell_at - edge_at < PulseFallFirst || fell_at - edge_at > PulseFallLast ||
+        rose_at - edge_at > PulseRiseLast || last_edge_at - edge_at != 2 * HalfPeriod ||
+        !in_rst_n || in_psel || in_penable)
+      fail($sformatf(
+           "reset pulse not placed: edge at %0t, rst_n low from %0t to %0t, next edge at %0t with rst_n %b psel %b penable %b",
+           edge_at,
+           fell_at,
+           rose_at,
+           last_edge_at,
+           in_rst_n,
+           in_psel,
+           in_penable
+           ));
+    hit(in_access ? "pulse_after_access_edge" : "pulse_after_setup_edge");
+  endtask
+
+  // Rounds of: RX_OFFSET and another register written with values other than their reset
+  // values and read back, a write to that register ended by a pulse, then that register,
+  // RX_OFFSET, FRAME_NUM and ID read back at their reset values. No frames run, so the
+  // injector's judge and the link-side generator hold nothing that the pulses would clear.
+  task automatic test_apb_pulse(bit in_access);
+    logic [11:0] addr;
+    logic [31:0] bits, reset_value, value, offset_value;
+    int first = int'($urandom_range(PulseRegs - 1, 0));
+    for (int round = 0; round < PulseRounds; round++) begin
+      pulse_reg((first + round) % PulseRegs, int'($urandom_range(NUM_LINKS - 1, 0)), addr, bits,
+                reset_value);
+      offset_value = other_than(32'hFF, RxOffsetReset);
+      value = other_than(bits, reset_value);
+      wr(AddrRxOffset, offset_value);
+      wr(addr, value);
+      rd(AddrRxOffset);
+      if (last_read !== offset_value)
+        fail($sformatf(
+             "reset pulse: RX_OFFSET %h before the pulse, written %h", last_read, offset_value));
+      rd(addr);
+      if (last_read !== value)
+        fail($sformatf("reset pulse: 0x%03h %h before the pulse, written %h", addr, last_read, value
+             ));
+      wait_edges(int'($urandom_range(3, 0)));
+      pulse_in_transfer(in_access, addr, other_than(bits, reset_value));
+      rd(addr);
+      if (last_read !== reset_value)
+        fail($sformatf(
+             "reset pulse: 0x%03h reads %h after it, reset value %h", addr, last_read, reset_value
+             ));
+      rd(AddrRxOffset);
+      if (last_read !== RxOffsetReset)
+        fail($sformatf(
+             "reset pulse: RX_OFFSET reads %h after it, reset value %h", last_read, RxOffsetReset));
+      rd(AddrFrameNum);
+      if (last_read !== FrameNumReset)
+        fail($sformatf(
+             "reset pulse: FRAME_NUM reads %h after it, reset value %h", last_read, FrameNumReset));
+      rd(AddrId);
+      if (last_read !== IdValue)
+        fail($sformatf("reset pulse: ID reads %h after it, specified %h", last_read, IdValue));
+    end
   endtask
 
   // ------------------------------------------------------------------ tests
@@ -1295,6 +1468,13 @@ module ucs_tchk_tb #(
         start_frames(57, 80);
         traffic(frames / 4);
         required = '{"reset_in_operation", "reset_after_traffic", "verdict_0", "verdict_2"};
+      end
+      "apb_pulse_setup", "apb_pulse_access": begin
+        // reset pulses between two edges that end an APB write after its setup edge or after
+        // its first access edge, with the block idle
+        test_apb_pulse(test_name == "apb_pulse_access");
+        required.push_back(
+            test_name == "apb_pulse_access" ? "pulse_after_access_edge" : "pulse_after_setup_edge");
       end
       "random": begin
         foreach (fault_pct[f]) fault_pct[f] = f == 0 ? 0 : int'($urandom_range(4, 0));

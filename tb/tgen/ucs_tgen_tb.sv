@@ -90,20 +90,22 @@ module ucs_tgen_tb #(
   tgen_model model = new(NUM_LINKS);
   // inputs as sampled at the last rising edge (all of them change at falling edges)
   bit in_rst_n, in_fs, in_psel, in_penable, in_pwrite;
+  realtime last_edge_at;  // the time of the last rising edge
   logic [NUM_LINKS-1:0] in_ack;
   logic [11:0] in_paddr;
   logic [31:0] in_pwdata;
   // the reset is sampled as data for the model as well as driving the design's reset
   // verilator lint_off SYNCASYNCNET
   always @(posedge clk) begin
-    in_rst_n   <= rst_n;
-    in_fs      <= frame_start;
-    in_ack     <= link_ack;
-    in_psel    <= apb.psel;
-    in_penable <= apb.penable;
-    in_pwrite  <= apb.pwrite;
-    in_paddr   <= apb.paddr;
-    in_pwdata  <= apb.pwdata;
+    in_rst_n     <= rst_n;
+    last_edge_at <= $realtime;
+    in_fs        <= frame_start;
+    in_ack       <= link_ack;
+    in_psel      <= apb.psel;
+    in_penable   <= apb.penable;
+    in_pwrite    <= apb.pwrite;
+    in_paddr     <= apb.paddr;
+    in_pwdata    <= apb.pwdata;
   end
   // verilator lint_on SYNCASYNCNET
 
@@ -128,6 +130,11 @@ module ucs_tgen_tb #(
   // reset request from the test program
   int reset_request = 0;
   bit in_reset = 1;
+  // Reset pulses that the test program put between two edges, and those the model has taken:
+  // the specification's "Reset" clears all control state as soon as rst_n is low, so the model
+  // steps the edge before such a pulse as an edge with rst_n low.
+  int pulses_made = 0;
+  int pulses_stepped = 0;
   // link monitor of the worked example
   int watch_link = -1;
   logic [7:0] watched[$];
@@ -206,7 +213,10 @@ module ucs_tgen_tb #(
     forever begin
       @(negedge clk);
       edge_no++;
-      model.step(in_rst_n, in_fs, ack_pins(), in_psel, in_penable, in_pwrite, in_paddr, in_pwdata);
+      // a reset pulse since the last edge that no edge sampled reset the block all the same
+      model.step(in_rst_n && pulses_stepped == pulses_made, in_fs, ack_pins(), in_psel, in_penable,
+                 in_pwrite, in_paddr, in_pwdata);
+      pulses_stepped = pulses_made;
       compare_outputs();
       if (watch_link >= 0 && in_rst_n) watched.push_back(link_data[8*watch_link+:8]);
       if (in_rst_n) link0_log[edge_no+1] = link_data[7:0];
@@ -594,6 +604,188 @@ module ucs_tgen_tb #(
     frames_on = 0;
     do_reset(2);
     wait_edges(8);
+  endtask
+
+  // ------------------------------------------------------------------ reset pulses in transfers
+  // A reset pulse that falls and rises between two edges ends an APB write after its setup
+  // edge s, or after its first access edge s + 1 (pready 0 there, the first of two wait
+  // states). The master is reset with the block, PRESETn being the bus reset: psel and penable
+  // fall with rst_n, so the next edge samples an idle bus. With this bench's 2 ns period the
+  // pulse falls 110 to 400 ps after the edge and rises by 500 ps after it, before the falling
+  // edge at which the bench drives its inputs.
+  localparam realtime PulseFallFirst = 110ps, PulseFallLast = 400ps, PulseRiseLast = 500ps;
+  localparam int PulseRounds = 8;
+  localparam int PulseRegs = 8;  // registers the rounds write in turn
+  localparam logic [31:0] TimingReset = 32'h0000_2506;  // LAUNCH 6, ACK 37
+
+  // Register p of the rounds (stream registers of stream k), its bits and its reset value, from
+  // the generator specification's register map.
+  function automatic void pulse_reg(int p, int k, output logic [11:0] addr,
+                                    output logic [31:0] bits, output logic [31:0] reset_value);
+    case (p)
+      0: begin
+        addr = AddrIrqEn;
+        bits = StatusMask;
+        reset_value = 32'h0;
+      end
+      1: begin
+        addr = AddrDeploy;
+        bits = 32'h1;
+        reset_value = 32'h1;
+      end
+      2: begin
+        addr = AddrFrameLen;
+        bits = 32'hFFFF;
+        reset_value = 32'd64;
+      end
+      3: begin
+        addr = AddrRetryLimit;
+        bits = 32'hFF;
+        reset_value = 32'h0;
+      end
+      4: begin
+        addr = sreg(k, OffMask);
+        bits = 32'hFFFF;
+        reset_value = 32'hFFFF;
+      end
+      5: begin
+        addr = sreg(k, OffLoad);
+        bits = 32'hFFFF_FFFF;
+        reset_value = 32'h8080_0101;
+      end
+      6: begin
+        addr = sreg(k, OffLimit);
+        bits = 32'hFFFF_FFFF;
+        reset_value = 32'h0;
+      end
+      default: begin
+        addr = sreg(k, OffSeed);
+        bits = 32'h7FFF_FFFF;
+        reset_value = k + 1;
+      end
+    endcase
+  endfunction
+  // A random value of the register's bits other than its reset value.
+  function automatic logic [31:0] other_than(logic [31:0] bits, logic [31:0] reset_value);
+    logic [31:0] value;
+    do value = $urandom() & bits; while (value == reset_value);
+    return value;
+  endfunction
+  // The output pins at their reset values (generator specification, "Pins").
+  function automatic void check_reset_pins();
+    if (link_data !== '0 || apb.pready !== 1'b0 || apb.pslverr !== 1'b0 || apb.prdata !== 32'h0 ||
+        irq !== 1'b0)
+      fail($sformatf(
+           "reset pulse: with rst_n low link_data %h pready %b pslverr %b prdata %h irq %b, reset values 0",
+           link_data,
+           apb.pready,
+           apb.pslverr,
+           apb.prdata,
+           irq
+           ));
+  endfunction
+
+  // An APB write to addr ended by a reset pulse after its setup edge or its first access edge.
+  // The run fails if the pulse did not land inside that clock period. The drawn delays are
+  // counted out in steps of 1 ps: a delay whose value Verilator cannot bound away from zero
+  // makes it schedule the design's flops apart and grows the build by a sixth.
+  task automatic pulse_in_transfer(bit in_access, logic [11:0] addr, logic [31:0] data);
+    // in whole picoseconds after the edge, the fall at least 1 ps before the rise
+    int fall_ps = int'($urandom_range(int'(PulseFallLast / 1ps), int'(PulseFallFirst / 1ps)));
+    int rise_ps = int'($urandom_range(int'(PulseRiseLast / 1ps), fall_ps + 1));
+    realtime setup_at, edge_at, fell_at, rose_at;
+    @(negedge clk);
+    setup_at = $realtime;
+    apb_handle.psel = 1'b1;
+    apb_handle.penable = 1'b0;
+    apb_handle.pwrite = 1'b1;
+    apb_handle.paddr = addr;
+    apb_handle.pwdata = data;
+    if (in_access) begin
+      @(negedge clk);
+      apb_handle.penable = 1'b1;
+      // what the first access edge samples
+      if (apb.pready !== 1'b0) fail("reset pulse not placed: pready high at the first access edge");
+    end
+    // the edge that the pulse follows comes half a period after this falling edge
+    #(HalfPeriod);
+    repeat (fall_ps) #1ps;
+    // the edge before the pulse: the setup edge, or the first access edge one period later
+    edge_at = last_edge_at;
+    if (edge_at - setup_at != (in_access ? 3 : 1) * HalfPeriod || !in_rst_n || !in_psel ||
+        in_penable != in_access)
+      fail($sformatf(
+           "reset pulse not placed: setup driven at %0t, the edge before the pulse at %0t sampled rst_n %b psel %b penable %b",
+           setup_at,
+           edge_at,
+           in_rst_n,
+           in_psel,
+           in_penable
+           ));
+    rst_n = 1'b0;
+    pulses_made++;
+    apb_handle.psel = 1'b0;
+    apb_handle.penable = 1'b0;
+    fell_at = $realtime;
+    repeat (rise_ps - fall_ps) #1ps;
+    check_reset_pins();
+    rst_n   = 1'b1;
+    rose_at = $realtime;
+    // after the edge that follows the pulse
+    repeat (2) @(negedge clk);
+    if (fell_at - edge_at < PulseFallFirst || fell_at - edge_at > PulseFallLast ||
+        rose_at - edge_at > PulseRiseLast || last_edge_at - edge_at != 2 * HalfPeriod ||
+        !in_rst_n || in_psel || in_penable)
+      fail($sformatf(
+           "reset pulse not placed: edge at %0t, rst_n low from %0t to %0t, next edge at %0t with rst_n %b psel %b penable %b",
+           edge_at,
+           fell_at,
+           rose_at,
+           last_edge_at,
+           in_rst_n,
+           in_psel,
+           in_penable
+           ));
+    hit(in_access ? "pulse_after_access_edge" : "pulse_after_setup_edge");
+  endtask
+
+  // Rounds of: TIMING and another register written with values other than their reset values
+  // and read back, a write to that register ended by a pulse, then that register, TIMING and
+  // ID read back at their reset values.
+  task automatic test_apb_pulse(bit in_access);
+    logic [11:0] addr;
+    logic [31:0] bits, reset_value, value, timing_value;
+    int first = int'($urandom_range(PulseRegs - 1, 0));
+    for (int round = 0; round < PulseRounds; round++) begin
+      pulse_reg((first + round) % PulseRegs, int'($urandom_range(NUM_LINKS - 1, 0)), addr, bits,
+                reset_value);
+      timing_value = other_than(32'hFFFF, TimingReset);
+      value = other_than(bits, reset_value);
+      wr(AddrTiming, timing_value);
+      wr(addr, value);
+      rd(AddrTiming);
+      if (last_read !== timing_value)
+        fail($sformatf(
+             "reset pulse: TIMING %h before the pulse, written %h", last_read, timing_value));
+      rd(addr);
+      if (last_read !== value)
+        fail($sformatf("reset pulse: 0x%03h %h before the pulse, written %h", addr, last_read, value
+             ));
+      wait_edges(int'($urandom_range(3, 0)));
+      pulse_in_transfer(in_access, addr, other_than(bits, reset_value));
+      rd(addr);
+      if (last_read !== reset_value)
+        fail($sformatf(
+             "reset pulse: 0x%03h reads %h after it, reset value %h", addr, last_read, reset_value
+             ));
+      rd(AddrTiming);
+      if (last_read !== TimingReset)
+        fail($sformatf(
+             "reset pulse: TIMING reads %h after it, reset value %h", last_read, TimingReset));
+      rd(AddrId);
+      if (last_read !== IdValue)
+        fail($sformatf("reset pulse: ID reads %h after it, specified %h", last_read, IdValue));
+    end
   endtask
 
   // Counters of the saturate test: every counter of every stream but one kind per stream (the
@@ -1017,6 +1209,14 @@ module ucs_tgen_tb #(
         end
         sweep();
         required = '{"reset_in_operation", "first_launch", "retry"};
+      end
+      "apb_pulse_setup", "apb_pulse_access": begin
+        // reset pulses between two edges that end an APB write after its setup edge or after
+        // its first access edge; then frames, for the closing sweep
+        test_apb_pulse(test_name == "apb_pulse_access");
+        start_frames(64, 64);
+        required.push_back(
+            test_name == "apb_pulse_access" ? "pulse_after_access_edge" : "pulse_after_setup_edge");
       end
       "random": begin
         // everything at once, both deployments in turn
