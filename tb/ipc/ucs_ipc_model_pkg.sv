@@ -33,6 +33,7 @@ package ucs_ipc_model_pkg;
   localparam int SyncStages = 2;  // IPC_SYNC_STAGES of the crossing resets
   localparam int CrossingRelease = SyncStages + 1;  // edges with both pins high before release
   localparam int KeptLinePeriods = 9;  // a line reset this long after a deciding octet keeps it
+  localparam int LogDepth = 256;  // queue RAM writes kept for the bench
 
   typedef struct {
     logic [31:0] ctrl, irq_en, launch, ack, frame_len, retry_limit, clp_th;
@@ -50,6 +51,9 @@ package ucs_ipc_model_pkg;
     logic [7:0] payload[48];
     logic [3:0] dest;
     bit prio;
+    // the source port for its tag, taken from CTRL.PORT at the first selection that offers it
+    bit src_taken;
+    logic [3:0] src;
   } qcell_t;
 
   // entry of the delineation pipeline, judged at edge j_edge
@@ -204,6 +208,11 @@ package ucs_ipc_model_pkg;
     bit irq_hist[3];
     // results for the bench
     qcell_t launched_cells[$];  // every launch, in order
+    // edges at which the block shows them, for the directed tests' alignment checks: launches
+    // (lnk_tx_launch), cuts (lnk_tx_cut), offers with cell_new, queue RAM writes (the latest
+    // LogDepth), CTRL writes (completion), QRAM_DATA reads (setup and completion)
+    longint launch_edges[$], cut_edges[$], new_offer_edges[$], qram_write_edges[$];
+    longint ctrl_write_edges[$], qram_read_setups[$], qram_read_dones[$];
     int n_judged = 0, n_commits = 0, n_selections = 0, n_replacements = 0;
     // counter writes that met an increment of the same counter at their edge
     int n_clear_with_event = 0;
@@ -579,12 +588,14 @@ package ucs_ipc_model_pkg;
         end
       end
       c_hdr_corr = h;
-      if ((h & 32'hFFFF_FFFE) == 0) begin
+      vpi = hdr_format != 0 ? h[31:20] : {4'h0, h[27:20]};
+      vci = h[19:4];
+      clp = h[0];
+      // unassigned: VPI 0, VCI 0 and CLP 0, the GFC and PT bits free; idle: I.432's header
+      if ((vpi == 0 && vci == 0 && !clp) || h == 32'h0000_0001) begin
         c_outcome = CntUnassigned;
         return;
       end
-      vpi   = hdr_format != 0 ? h[31:20] : {4'h0, h[27:20]};
-      vci   = h[19:4];
       index = 0;
       for (int b = vpi_bits - 1; b >= 0; b--) index = index * 2 + int'(vpi[b]);
       for (int b = vci_bits - 1; b >= 0; b--) index = index * 2 + int'(vci[b]);
@@ -604,7 +615,8 @@ package ucs_ipc_model_pkg;
       c_cell.dest = entry[31:28];
       c_cell.prio = c_prio;
       c_cell.hdr_out = hdr_format != 0 ? {ovpi, ovci, h[3:0]} : {h[31:28], ovpi[7:0], ovci, h[3:0]};
-      clp = h[0];
+      c_cell.src_taken = 0;
+      c_cell.src = 4'h0;
       fill = c_prio ? q_hi.size() + int'(popped_hi) : q_lo.size() + int'(popped_lo);
       slots = c_prio ? hi_slots : lo_slots;
       threshold = c_prio ? int'(regs.clp_th[7:0]) : int'(regs.clp_th[15:8]);
@@ -673,6 +685,8 @@ package ucs_ipc_model_pkg;
     endfunction
 
     function void qram_write(int addr, logic [31:0] value, longint at_edge);
+      qram_write_edges.push_back(at_edge);
+      if (qram_write_edges.size() > LogDepth) void'(qram_write_edges.pop_front());
       qram_prev[addr] = qram[addr];
       qram_prev_known[addr] = qram_edge[addr] >= 0;
       qram[addr] = value;
@@ -837,6 +851,10 @@ package ucs_ipc_model_pkg;
         else if (edge_no > apb_due) apb_waits++;
         return what;
       end
+      if (apb_kind == ApbQram) begin
+        qram_read_setups.push_back(apb_setup);
+        qram_read_dones.push_back(edge_no);
+      end
       if (edge_no < apb_due || edge_no > apb_due_max)
         return $sformatf(
             "0x%03h completes at edge %0d, setup %0d, expected %0d",
@@ -898,6 +916,7 @@ package ucs_ipc_model_pkg;
         return $sformatf("PRDATA %h at the completion of a write of 0x%03h", out.prdata, in.paddr);
       case (in.paddr)
         RegCtrl: begin
+          ctrl_write_edges.push_back(edge_no);
           if (in.pwdata[0] != regs.ctrl[0]) begin
             enable_time.push_back(edge_time);
             enable_value.push_back(in.pwdata[0]);
@@ -995,13 +1014,15 @@ package ucs_ipc_model_pkg;
       l_dropped = lnk.dropped;
       l_cut = lnk.cut_out;
       l_cfg_err = lnk.cfg_err;
-      // the transmitter at t: settings and source port straight from the registers, the offer
-      // register, the byte requested at t - 2
+      // the transmitter at t: settings straight from the registers, the offer register with
+      // the offered cell's own source port, the byte requested at t - 2
       set_now.deploy = regs.ctrl[2];
       set_now.launch = regs.launch[7:0];
       set_now.ack = regs.ack[7:0];
       set_now.frame_len = regs.frame_len[15:0];
       set_now.limit = regs.retry_limit[7:0];
+      if (l_launch) launch_edges.push_back(edge_no);
+      if (l_cut) cut_edges.push_back(edge_no);
       if (l_launch) begin
         flight_cell = offer_cell;
         launched_cells.push_back(offer_cell);
@@ -1011,7 +1032,7 @@ package ucs_ipc_model_pkg;
       rd_en_now  = lnk.rd_en;
       rd_idx_now = lnk.rd_idx;
       lnk.step(1'b1, in.frame_start, set_now, offer_valid, offer_cell.dest, offer_cell.prio,
-               regs.ctrl[7:4], data_byte, in.ack_to_input, offer_new);
+               offer_cell.src, data_byte, in.ack_to_input, offer_new);
       rd_en_hist[1]   = rd_en_hist[0];
       rd_idx_hist[1]  = rd_idx_hist[0];
       rd_cell_hist[1] = rd_cell_hist[0];
@@ -1052,11 +1073,21 @@ package ucs_ipc_model_pkg;
       if (sel) begin
         n_selections++;
         choose_valid = 0;
+        // a cell takes CTRL.PORT (as it stands at this edge) at its first offer and keeps it
+        // for every later offer: resends, a return after a replacement or after ENABLE
         if (regs.ctrl[0]) begin
           if (q_hi.size() > 0) begin
+            if (!q_hi[0].src_taken) begin
+              q_hi[0].src = regs.ctrl[7:4];
+              q_hi[0].src_taken = 1;
+            end
             choice = q_hi[0];
             choose_valid = 1;
           end else if (q_lo.size() > 0) begin
+            if (!q_lo[0].src_taken) begin
+              q_lo[0].src = regs.ctrl[7:4];
+              q_lo[0].src_taken = 1;
+            end
             choice = q_lo[0];
             choose_valid = 1;
           end
@@ -1064,6 +1095,7 @@ package ucs_ipc_model_pkg;
         offer_valid = choose_valid;
         if (choose_valid) offer_cell = choice;
         offer_new = choose_valid && held_retry && choice.id != held_cell.id;
+        if (offer_new) new_offer_edges.push_back(edge_no);
       end
       in_flight = in_flight_now && !(l_delivered || l_dropped || (l_retry && !l_launch));
       // commit at END's judge edge, seen from the next edge

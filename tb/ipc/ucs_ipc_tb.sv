@@ -187,11 +187,17 @@ module ucs_ipc_tb #(
   int ack_lead = 15;  // edges after t0 at which the frame's level starts (inside every window)
   int to_level = -1;
   bit next_level = 1;
+  // Frame starts that a directed test places at given edges (the model's edge numbers); each
+  // starts a frame as any other, and the frames of frame_len follow from it while frames_on.
+  longint fs_plan[$];
 
   function automatic void drive_frames();
+    bit planned = fs_plan.size() > 0 && fs_plan[0] == model.edge_no + 1;
     frame_start = 1'b0;
-    if (frames_on) begin
+    if (planned) void'(fs_plan.pop_front());
+    if (frames_on || planned) begin
       if (to_next_fs > 0) to_next_fs--;
+      if (planned) to_next_fs = 0;
       if (to_next_fs == 0) begin
         frame_start = 1'b1;
         frames++;
@@ -217,6 +223,8 @@ module ucs_ipc_tb #(
   // transmitter model's); a cut ends the cell in the decoder.
   ucs_ipc_link_decoder link_dec = new();
   int link_cells_ok = 0, link_cells_bad = 0;
+  bit keep_link_cells = 0;  // a directed test reads the complete cells back
+  link_cell_t link_cells_kept[$];
   function automatic void decode_link();
     // a reset since the last edge ends the cell on the link (data_out cleared at once)
     if (model.low_in(model.rst_view, model.edge_time, smp_time)) begin
@@ -228,6 +236,7 @@ module ucs_ipc_tb #(
     while (link_dec.cells.size() > 0) begin
       link_cell_t cell_seen = link_dec.cells.pop_front();
       if (!cell_seen.complete) continue;
+      if (keep_link_cells) link_cells_kept.push_back(cell_seen);
       if (cell_seen.crc_ok && cell_seen.pad[0] == 8'h00 && cell_seen.pad[1] == 8'h00 &&
           cell_seen.tag[0] && cell_seen.routing[0])
         link_cells_ok++;
@@ -341,6 +350,19 @@ module ucs_ipc_tb #(
     ->apb_go;
     wait (!apb_busy);
     rdata = apb_rsp_rdata;
+  endtask
+  // A transfer handed to the master without waiting for it: made at the next falling clk edge,
+  // so that its setup edge is the rising edge after the next one. apb_finish waits for it.
+  function automatic void apb_start(bit is_write, logic [11:0] addr, logic [31:0] wdata);
+    if (apb_busy) fail("bench: an APB transfer started while another is in progress");
+    apb_req_write = is_write;
+    apb_req_addr = addr;
+    apb_req_wdata = wdata;
+    apb_busy = 1;
+    ->apb_go;
+  endfunction
+  task automatic apb_finish();
+    wait (!apb_busy);
   endtask
   task automatic reg_write(logic [11:0] addr, logic [31:0] value);
     // verilator lint_off UNUSEDSIGNAL
@@ -1632,6 +1654,570 @@ module ucs_ipc_tb #(
     if (ack_pat.pct < 100 || cut_pct > 0) require(CV_RETRIES);
   endtask
 
+  // ---------------------------------------------------------------- directed corner tests
+  // The model has taken edge e; the design's next rising edge is e + 1.
+  task automatic to_edge(longint e);
+    while (model.edge_no < e) past_negedge();
+  endtask
+
+  function automatic bit edge_in(longint edges[$], longint e);
+    foreach (edges[k]) if (edges[k] == e) return 1;
+    return 0;
+  endfunction
+
+  // A reset handed to the reset process without waiting for its end; reset_finish waits.
+  function automatic void reset_start(bit use_rst, longint rst_fall, longint rst_low, bit use_line,
+                                      longint line_fall, longint line_low);
+    req_rst = use_rst;
+    req_rst_fall = rst_fall;
+    req_rst_low = rst_low;
+    req_line = use_line;
+    req_line_fall = line_fall;
+    req_line_low = line_low;
+    reset_busy = 1;
+    ->reset_go;
+  endfunction
+  task automatic reset_finish();
+    wait (!reset_busy);
+  endtask
+
+  function automatic void push_unassigned_fields(logic [3:0] gfc, logic [2:0] pt, int gap);
+    builder.push_unassigned_fields(gfc, pt);
+    phy.push_words(builder.words, gap);
+  endfunction
+
+  // Unassigned cells with GFC or PT bits set (UNI, default parameters): 40 cells with VPI 0,
+  // VCI 0 and CLP 0, 22 of them with GFC 1 .. 15 and 39 with PT 1 .. 7, none the all-zero
+  // header, while entry 0 holds another connection. Each is an unassigned cell (specification,
+  // "Unassigned and idle cells"): UNASSIGNED 40, MISS 0, no STATUS bit, MISS_HDR unchanged.
+  task automatic t_unassigned_gfc_pt();
+    logic [31:0] value, miss_hdr_before;
+    int gfc_cells = 0, pt_cells = 0, irq_edges_before;
+    if (HDR_FORMAT != 0) begin
+      fail("unassigned_gfc_pt: the test needs the UNI header format (GFC bits)");
+      return;
+    end
+    builder.conns[0] = random_conn(0, 1'b1);
+    write_entry(0, builder.conns[0]);
+    reg_write(RegStatus, 32'h7FF);
+    reg_write(RegIrqEn, 32'h7FF);
+    reg_read(RegMissHdr, miss_hdr_before);
+    irq_edges_before = cover_hits[CV_IRQ];
+    for (int n = 0; n < 40; n++) begin
+      logic [3:0] gfc = n < 22 ? 4'(1 + n % 15) : 4'h0;
+      logic [2:0] pt = n == 0 ? 3'h0 : 3'(1 + n % 7);
+      if (gfc != 4'h0) gfc_cells++;
+      if (pt != 3'h0) pt_cells++;
+      push_unassigned_fields(gfc, pt, 0);
+    end
+    if (gfc_cells != 22 || pt_cells != 39)
+      fail($sformatf("unassigned_gfc_pt: %0d cells with GFC, %0d with PT", gfc_cells, pt_cells));
+    wait_drain();
+    reg_read(RegCntBase + 12'(4 * CntUnassigned), value);
+    if (value !== 32'd40) fail($sformatf("UNASSIGNED reads %0d, expected 40", value));
+    reg_read(RegCntBase + 12'(4 * CntMiss), value);
+    if (value !== 32'd0) fail($sformatf("MISS reads %0d, expected 0", value));
+    reg_read(RegCntBase + 12'(4 * CntRxCells), value);
+    if (value !== 32'd40) fail($sformatf("RX_CELLS reads %0d, expected 40", value));
+    reg_read(RegStatus, value);
+    if (value !== 32'h0) fail($sformatf("STATUS reads %h, expected 0", value));
+    reg_read(RegMissHdr, value);
+    if (value !== miss_hdr_before)
+      fail($sformatf("MISS_HDR reads %h, %h before the cells", value, miss_hdr_before));
+    if (cover_hits[CV_IRQ] != irq_edges_before) fail("irq raised by unassigned cells");
+    final_reads();
+    require(CV_UNASSIGNED);
+  endtask
+
+  // A CTRL write that changes PORT while the transmitter holds a cell (reset settings, the
+  // 16x16 fabric): one cell refused in every frame, the write completing 70 edges after its
+  // first launch, inside the hold of its second; after more retries it is delivered, then two
+  // more cells follow. The cell keeps the source port it was first offered with in every
+  // resend; the cells after the write carry the new port (specification, "Transmitter
+  // settings"), read from the tags on the link.
+  task automatic t_port_hold();
+    logic [3:0] port_old = 4'(seed % 16), port_new = 4'(seed % 16) ^ 4'h9;
+    logic [31:0] ctrl_new = {24'h0, port_new, 1'b0, 1'b1, 1'b1, 1'b1};
+    longint ta_first, ta_second, w_edge;
+    int launches_before, first_cell_launches = 0, later_cells = 0;
+    logic [7:0] first_data[52];
+    if (!deploy) begin
+      fail("port_hold: the test needs the reset settings (+fabric)");
+      return;
+    end
+    keep_link_cells = 1;
+    ack_pat.mode = ACK_NEVER;
+    ack_level = 0;
+    launches_before = model.launch_edges.size();
+    push_hit(-1, 0, 0);
+    while (model.launch_edges.size() <= launches_before) past_negedge();
+    ta_first = model.launch_edges[launches_before];
+    // setup two edges after this call, completion three after the setup: ta + 70
+    to_edge(ta_first + 65);
+    apb_start(1'b1, RegCtrl, ctrl_new);
+    apb_finish();
+    w_edge = model.ctrl_write_edges.size() > 0 ? model.ctrl_write_edges[$] : -1;
+    while (model.launch_edges.size() <= launches_before + 1) past_negedge();
+    ta_second = model.launch_edges[launches_before+1];
+    if (w_edge != ta_first + 70)
+      fail($sformatf(
+           "port_hold: CTRL write completed at edge %0d, %0d after the first launch",
+           w_edge,
+           w_edge - ta_first
+           ));
+    // held from the offer edge ta - 2 to the result at ta + 53 (fabric)
+    if (ta_second != ta_first + longint'(frame_len) || w_edge < ta_second - 2 ||
+        w_edge >= ta_second + 53)
+      fail($sformatf(
+           "port_hold: write at %0d outside the hold of the launch at %0d", w_edge, ta_second));
+    while (model.launch_edges.size() < launches_before + 5) past_negedge();
+    ack_pat.mode = ACK_ALWAYS;
+    while (model.regs.cnt[CntDelivered] == 0) past_negedge();
+    push_hit(-1, 0, 0);
+    push_hit(-1, 0, 100);
+    wait_drain();
+    final_reads();
+    // every cell on the link with the first cell's bytes carries the old port, every other one
+    // the new port
+    if (link_cells_kept.size() == 0) fail("port_hold: no cell seen on the link");
+    else first_data = link_cells_kept[0].data;
+    foreach (link_cells_kept[k]) begin
+      logic [3:0] src = link_cells_kept[k].tag[5:2];
+      bit first = link_cells_kept[k].data == first_data;
+      if (first) first_cell_launches++;
+      else later_cells++;
+      if (src != (first ? port_old : port_new))
+        fail($sformatf(
+             "port_hold: link cell %0d (%s cell) with source port %0d, expected %0d",
+             k,
+             first ? "the held" : "a later",
+             src,
+             first ? port_old : port_new
+             ));
+    end
+    if (first_cell_launches < 5 || later_cells != 2)
+      fail($sformatf(
+           "port_hold: %0d sends of the held cell, %0d later cells on the link",
+           first_cell_launches,
+           later_cells
+           ));
+    require(CV_RETRIES);
+    require(CV_DELIVERED);
+  endtask
+
+  // Source ports across every other offer of a cell (specification, "Transmitter settings"),
+  // with PORT written while each cell is held: a low cell replaced by a high cell and offered
+  // again after it, a cell whose offer a cleared CTRL.ENABLE withdrew and a set one restored,
+  // and with LAUNCH 1 a cut resent at once. Every send of a cell carries the port that stood
+  // at its first offer, read from the tags on the link by the cell number in its payload.
+  int port_of_cell[int];
+  logic [3:0] port_now = 4'h0;
+
+  task automatic write_port(logic [3:0] port, bit enable);
+    reg_write(RegCtrl, {24'h0, port, 1'b0, deploy, 1'b1, enable});
+    port_now = port;
+  endtask
+
+  task automatic wait_launches(int count);
+    int target = model.launch_edges.size() + count;
+    while (model.launch_edges.size() < target) past_negedge();
+  endtask
+
+  task automatic t_port_corners();
+    int number, sends[int];
+    keep_link_cells = 1;
+    port_now = 4'(seed % 16);
+    // a low cell refused, PORT written while it is held, a high cell replacing it
+    ack_pat.mode = ACK_NEVER;
+    ack_level = 0;
+    number = builder.cells_sent;
+    port_of_cell[number] = int'(port_now);
+    push_hit(0, 0, 0);
+    wait_launches(1);
+    write_port(port_now + 4'h1, 1'b1);
+    number = builder.cells_sent;
+    port_of_cell[number] = int'(port_now);
+    push_hit(1, 0, 0);
+    begin
+      int replaced = model.new_offer_edges.size();
+      while (model.new_offer_edges.size() == replaced) past_negedge();
+    end
+    write_port(port_now + 4'h1, 1'b1);
+    wait_launches(2);
+    ack_pat.mode = ACK_ALWAYS;
+    wait_drain();
+    // a cell whose offer ENABLE withdraws and restores, PORT written meanwhile
+    ack_pat.mode = ACK_NEVER;
+    ack_level = 0;
+    number = builder.cells_sent;
+    port_of_cell[number] = int'(port_now);
+    push_hit(-1, 0, 0);
+    wait_launches(1);
+    write_port(port_now + 4'h1, 1'b1);
+    write_port(port_now, 1'b0);
+    wait_clk(3 * frame_len);
+    if (model.offer_valid) fail("port_corners: the offer not withdrawn while ENABLE is clear");
+    write_port(port_now, 1'b1);
+    wait_launches(2);
+    ack_pat.mode = ACK_ALWAYS;
+    wait_drain();
+    number = builder.cells_sent;
+    port_of_cell[number] = int'(port_now);
+    push_hit(-1, 0, 0);
+    wait_drain();
+    // LAUNCH 1: a frame start cuts the cell 20 edges after its routing byte and it is resent at
+    // once; PORT written between the two
+    if (!deploy) begin
+      longint ta;
+      number = builder.cells_sent;
+      port_of_cell[number] = int'(port_now);
+      push_hit(-1, 0, 0);
+      wait_launches(1);
+      ta = model.launch_edges[$];
+      fs_plan.push_back(ta + 20);
+      write_port(port_now + 4'h1, 1'b1);
+      to_edge(ta + 22);
+      if (!edge_in(
+              model.cut_edges, ta + 21
+          ) || !edge_in(
+              model.launch_edges, ta + 21
+          ) || model.ctrl_write_edges[$] >= ta + 20)
+        fail($sformatf("port_corners: no PORT write and cut resend at ta + 20 = %0d", ta + 20));
+      wait_drain();
+      number = builder.cells_sent;
+      port_of_cell[number] = int'(port_now);
+      push_hit(-1, 0, 0);
+      wait_drain();
+    end
+    final_reads();
+    foreach (link_cells_kept[k]) begin
+      int cell_no = int'({link_cells_kept[k].data[4], link_cells_kept[k].data[5]});
+      int src = int'(link_cells_kept[k].tag[5:2]);
+      if (!port_of_cell.exists(cell_no)) begin
+        fail($sformatf("port_corners: link cell %0d with unknown number %0d", k, cell_no));
+        continue;
+      end
+      sends[cell_no] = sends.exists(cell_no) ? sends[cell_no] + 1 : 1;
+      if (src != port_of_cell[cell_no])
+        fail($sformatf(
+             "port_corners: cell %0d sent with source port %0d, first offered with %0d",
+             cell_no,
+             src,
+             port_of_cell[cell_no]
+             ));
+    end
+    foreach (port_of_cell[cell_no])
+      if (!sends.exists(cell_no))
+        fail($sformatf("port_corners: cell %0d never sent whole", cell_no));
+    require(CV_REPLACEMENT);
+    require(CV_RETRIES);
+    if (!deploy) require(CV_CUT);
+  endtask
+
+  // A queue RAM read after a cut, LAUNCH 1 (the 4x4 element, every acknowledgement positive):
+  // cells arrive back to back; for a launch with routing byte at ta, a frame start at an edge
+  // W = ta + 4j - 3 (j >= 3) at which the writer writes a data word while the ring read of
+  // word j is due cuts the cell, which is resent at once; a QRAM_DATA read has its setup edge
+  // at W - 2. The read completes by s + 7 (specification, "Access timing"). Three such reads,
+  // each alignment checked.
+  task automatic t_qram_cut_resend();
+    int corners = 0, cells_in = 80;
+    int delivered_before = int'(model.regs.cnt[CntDelivered]);
+    if (deploy) begin
+      fail("qram_cut_resend: the test needs the 4x4 element deployment (LAUNCH 1)");
+      return;
+    end
+    reg_write(RegQramAddr, 0);
+    for (int n = 0; n < cells_in; n++) push_hit(-1, 0, 0);
+    while (corners < 3 && !phy.idle()) begin
+      longint ta, w_edge;
+      bit write_due = 0;
+      past_negedge();
+      // the next rising edge is edge_no + 1; a transfer started now has its setup edge at
+      // edge_no + 2, so W = edge_no + 4
+      w_edge = model.edge_no + 4;
+      if (model.launch_edges.size() == 0 || !model.in_flight) continue;
+      ta = model.launch_edges[$];
+      // the routing byte of the bench's last frame start, t0 + LAUNCH
+      if (ta != model.frame_t0 + 1) continue;
+      if (w_edge - ta < 9 || w_edge - ta > 45 || (w_edge - ta) % 4 != 1) continue;
+      foreach (model.pipe[k])
+      if (model.pipe[k].kind == EN_DATA && model.pipe[k].j_edge == w_edge - 1) write_due = 1;
+      if (!write_due) continue;
+      fs_plan.push_back(w_edge);
+      apb_start(1'b0, RegQramData, 32'h0);
+      apb_finish();
+      if (!edge_in(model.qram_write_edges, w_edge))
+        fail($sformatf("qram_cut_resend: no queue RAM write at W = %0d", w_edge));
+      if (!edge_in(model.cut_edges, w_edge + 1) || !edge_in(model.launch_edges, w_edge + 1))
+        fail($sformatf("qram_cut_resend: no cut and resend at W = %0d", w_edge));
+      if (model.qram_read_setups.size() == 0 || model.qram_read_setups[$] != w_edge - 2)
+        fail($sformatf("qram_cut_resend: QRAM_DATA setup not at W - 2 = %0d", w_edge - 2));
+      else if (model.qram_read_dones[$] > w_edge - 2 + 7)
+        fail($sformatf(
+             "qram_cut_resend: QRAM_DATA read completed at s + %0d",
+             model.qram_read_dones[$] - model.qram_read_setups[$]
+             ));
+      corners++;
+      wait_clk(2 * frame_len);
+    end
+    if (corners < 3)
+      fail($sformatf("qram_cut_resend: the corner was reached %0d times of 3", corners));
+    wait_drain();
+    final_reads();
+    if (int'(model.regs.cnt[CntDelivered]) - delivered_before != cells_in)
+      fail($sformatf(
+           "qram_cut_resend: %0d of %0d cells delivered",
+           int'(model.regs.cnt[CntDelivered]) - delivered_before,
+           cells_in
+           ));
+    require(CV_CUT);
+  endtask
+
+  // A queue RAM read after an early cut at LAUNCH 1 (the 4x4 element, every acknowledgement
+  // positive): frame starts only where the test places them; a cell is launched at ta, a frame
+  // start at ta + 1 or ta + 2 (in turn) cuts it and resends it at once, while the writer writes
+  // a data word of an arriving cell at the edge after the cut; a QRAM_DATA read has its setup
+  // edge at ta - 1 and completes by s + 7 (specification, "Access timing"). Four such reads,
+  // each alignment checked.
+  task automatic t_qram_cut_early();
+    int corners = 0;
+    int queued_before = int'(model.regs.cnt[CntQueued]);
+    int delivered_before = int'(model.regs.cnt[CntDelivered]);
+    if (deploy) begin
+      fail("qram_cut_early: the test needs the 4x4 element deployment (LAUNCH 1)");
+      return;
+    end
+    wait_drain();
+    frames_on = 0;
+    reg_write(RegQramAddr, 0);
+    for (int n = 0; n < 60; n++) push_hit(-1, 0, 0);
+    while (corners < 4 && !phy.idle()) begin
+      longint cut = corners % 2 == 0 ? 1 : 2, write_at = -1, ta;
+      bit hdr_pending = 0;
+      past_negedge();
+      // a cell offered, the transmitter's slot free, the arriving cell admitted
+      if (!model.offer_valid || model.in_flight || model.lnk.st != ST_IDLE ||
+          model.lnk.settle != 0 || !model.c_admit)
+        continue;
+      foreach (model.pipe[k]) begin
+        if (model.pipe[k].kind == EN_HDR) hdr_pending = 1;
+        if (!hdr_pending && write_at < 0 && model.pipe[k].kind == EN_DATA &&
+            model.pipe[k].j_edge + 1 >= model.edge_no + cut + 6)
+          write_at = model.pipe[k].j_edge + 1;
+      end
+      if (write_at < 0) continue;
+      // write at ta + cut + 1; the launch's frame start at ta - 1, the cut's at ta + cut
+      ta = write_at - cut - 1;
+      fs_plan.push_back(ta - 1);
+      fs_plan.push_back(ta + cut);
+      to_edge(ta - 3);
+      apb_start(1'b0, RegQramData, 32'h0);
+      apb_finish();
+      to_edge(ta + cut + 2);
+      if (!edge_in(model.launch_edges, ta))
+        fail($sformatf("qram_cut_early: no launch at ta = %0d", ta));
+      if (!edge_in(model.qram_write_edges, write_at))
+        fail($sformatf("qram_cut_early: no queue RAM write at ta + %0d", cut + 1));
+      if (!edge_in(model.cut_edges, ta + cut + 1) || !edge_in(model.launch_edges, ta + cut + 1))
+        fail($sformatf("qram_cut_early: no cut and resend at ta + %0d", cut));
+      if (model.qram_read_setups.size() == 0 || model.qram_read_setups[$] != ta - 1)
+        fail($sformatf("qram_cut_early: QRAM_DATA setup not at ta - 1 = %0d", ta - 1));
+      else if (model.qram_read_dones[$] > ta - 1 + 7)
+        fail($sformatf(
+             "qram_cut_early: QRAM_DATA read completed at s + %0d (cut at ta + %0d)",
+             model.qram_read_dones[$] - model.qram_read_setups[$],
+             cut
+             ));
+      corners++;
+      wait_clk(80);
+    end
+    if (corners < 4)
+      fail($sformatf("qram_cut_early: the corner was reached %0d times of 4", corners));
+    frames_on  = 1;
+    to_next_fs = 3;
+    wait_drain();
+    final_reads();
+    if (int'(model.regs.cnt[CntDelivered]) - delivered_before !=
+        int'(model.regs.cnt[CntQueued]) - queued_before)
+      fail("qram_cut_early: not every queued cell delivered");
+    require(CV_CUT);
+  endtask
+
+  // A queue RAM read after a cut that a replacement follows (reset settings, the 16x16
+  // fabric): a low cell is launched at ta while a high cell's last word (DATA 12 with END) is
+  // written at ta + 1 (with late, at ta + 3), a frame start at ta + 2 cuts the low cell, the
+  // selection at ta + 3 offers the high cell in its place (cell_new) and reads its head word; a
+  // QRAM_DATA read has its setup edge at ta - 1 and completes by s + 7. Three rounds, each
+  // alignment checked.
+  task automatic t_qram_cut_replace(bit late);
+    longint end_write = late ? 3 : 1;  // the high cell's last word written at ta + end_write
+    if (!deploy) begin
+      fail("qram_cut_replace: the test needs the reset settings (+fabric)");
+      return;
+    end
+    reg_write(RegQramAddr, 0);
+    for (int round = 0; round < 3; round++) begin
+      longint j_end = -1, ta;
+      int launches_before, delivered_before;
+      wait_drain();
+      frames_on = 0;
+      delivered_before = int'(model.regs.cnt[CntDelivered]);
+      push_hit(0, 0, 0);
+      while (!model.offer_valid || !phy.idle()) past_negedge();
+      push_hit(1, 0, 0);
+      // the high cell's last word and END: its judge edge J is known from its read at J - 8,
+      // and from the read edge of its 53rd octet (the only one with last) a few edges earlier
+      while (j_end < 0) begin
+        past_negedge();
+        foreach (model.pipe[k])
+        if (model.pipe[k].kind == EN_DATA && model.pipe[k].word_no == 12 && model.pipe[k].with_end)
+          j_end = model.pipe[k].j_edge;
+        foreach (model.words[k])
+        if (model.words[k].last && model.words[k].r_edge >= 0)
+          j_end = model.words[k].r_edge + JudgeLatency;
+      end
+      // written at J + 1 = ta + end_write; the frame start at t0 = ta - LAUNCH
+      ta = j_end + 1 - end_write;
+      if (ta - 6 <= model.edge_no + 1) begin
+        fail("qram_cut_replace: the high cell's END found too late to place the frame start");
+        return;
+      end
+      launches_before = model.launch_edges.size();
+      to_next_fs = 1 << 30;
+      frames_on = 1;
+      fs_plan.push_back(ta - 6);
+      fs_plan.push_back(ta + 2);
+      to_edge(ta - 3);
+      apb_start(1'b0, RegQramData, 32'h0);
+      apb_finish();
+      to_edge(ta + 4);
+      if (model.launch_edges.size() <= launches_before ||
+          model.launch_edges[launches_before] != ta ||
+          model.launched_cells[launches_before].prio)
+        fail($sformatf(
+             "qram_cut_replace: round %0d, no launch of the low cell at ta = %0d", round, ta));
+      if (!edge_in(model.qram_write_edges, ta + end_write))
+        fail($sformatf(
+             "qram_cut_replace: round %0d, no queue RAM write at ta + %0d", round, end_write));
+      if (!edge_in(model.cut_edges, ta + 3))
+        fail($sformatf("qram_cut_replace: round %0d, no cut at ta + 2", round));
+      if (!edge_in(model.new_offer_edges, ta + 3))
+        fail($sformatf("qram_cut_replace: round %0d, no replacement at ta + 3", round));
+      if (model.qram_read_setups.size() == 0 || model.qram_read_setups[$] != ta - 1)
+        fail($sformatf("qram_cut_replace: round %0d, QRAM_DATA setup not at ta - 1", round));
+      else if (model.qram_read_dones[$] > ta - 1 + 7)
+        fail($sformatf(
+             "qram_cut_replace: round %0d, QRAM_DATA read completed at s + %0d",
+             round,
+             model.qram_read_dones[$] - model.qram_read_setups[$]
+             ));
+      wait_drain();
+      if (int'(model.regs.cnt[CntDelivered]) - delivered_before != 2)
+        fail($sformatf(
+             "qram_cut_replace: round %0d, %0d of 2 cells delivered",
+             round,
+             int'(model.regs.cnt[CntDelivered]) - delivered_before
+             ));
+    end
+    final_reads();
+    require(CV_REPLACEMENT);
+    require(CV_CUT);
+  endtask
+
+  // The UTOPIA receiver after a reset that cut a cell right after its first octet's enable
+  // (line_rst_n alone, or rst_n with clk_side): the PHY keeps the 52 octets left (its
+  // assumption U7) and sends them when enabled again, without a start flag; the next cell's
+  // first octet, with the start flag, is the 53rd octet of that transfer, and CTRL.ENABLE is
+  // cleared so that the enable bit is 0 at that transfer's boundary. The start flag restarts
+  // the enables (U5) and the new cell is received whole; a third cell follows once ENABLE is
+  // set again. The model checks utp_rx_enb_n at every line edge; the bench checks the
+  // sequence on the bus from the PHY's log.
+  task automatic t_realign(bit clk_side);
+    localparam int Lead = 12;  // line edges from the push to the cell available
+    logic [31:0] ctrl_on = {24'h0, 4'(seed % 16), 1'b0, deploy, 1'b1, 1'b1};
+    logic [31:0] value;
+    longint t_x, t_u, fall;
+    int gap, xfer_first, started_before, rx_before, delivered_before;
+    wait_drain();
+    rx_before = int'(model.regs.cnt[CntRxCells]);
+    delivered_before = int'(model.regs.cnt[CntDelivered]);
+    @(posedge line_clk);
+    t_x = now_ps();
+    // the PHY counts one idle edge per falling edge: with gap = its count + Lead it shows the
+    // cell available at line edge u0 = x + Lead, and the first enable is at u = u0 + 1
+    gap = phy.gap_count + Lead;
+    started_before = phy.entries_started;
+    xfer_first = phy.xfer_q.size();
+    push_hit(-1, 0, gap);
+    push_hit(-1, 0, 0);
+    push_hit(-1, 0, 0);
+    t_u  = t_x + longint'(Lead) * line_ps + line_ps;
+    // the reset falls a quarter line period after u, before the PHY's falling edge: the PHY
+    // sends the first octet and sees the enable high after it
+    fall = off_edges(t_u + line_ps / 4);
+    if (fall >= t_u + line_ps / 2 - 3) fail("bench: realign reset instant past the line cycle");
+    if (clk_side) reset_start(1, fall, 3 * clk_ps, 0, 0, 0);
+    else reset_start(0, 0, 0, 1, fall, line_ps / 2);
+    // the enable as the PHY samples it at u - 1 and u (driven after the edge before); both
+    // instants lie ahead, which the linter cannot see
+    // verilator lint_off ZERODLY
+    #((t_u - line_ps - line_ps / 4 - now_ps()) * 1ps);
+    if (phy.rx_enb_n !== 1'b1) fail("realign: utp_rx_enb_n low at u - 1");
+    #(line_ps * 1ps);
+    // verilator lint_on ZERODLY
+    if (phy.rx_enb_n !== 1'b0) fail("realign: utp_rx_enb_n not low at u for the first octet");
+    reset_finish();
+    @(negedge line_clk);
+    @(posedge line_clk);
+    if (phy.cur_left != 52)
+      fail($sformatf("realign: the PHY holds %0d octets of the cut cell, 52 expected", phy.cur_left
+           ));
+    if (clk_side) begin
+      wait_clk(20);
+      reprogram();
+    end
+    // ENABLE cleared while the transfer of the rest runs: 0 at its boundary, 53 enables on
+    wait_clk(int'(25 * line_ps / clk_ps));
+    reg_write(RegCtrl, {ctrl_on[31:1], 1'b0});
+    wait_clk(int'(90 * line_ps / clk_ps));
+    if (phy.entries_started != started_before + 2)
+      fail($sformatf(
+           "realign: %0d cells started, 2 expected while ENABLE is clear",
+           phy.entries_started - started_before
+           ));
+    // the bus: the first octet before the reset; then 52 octets without a start flag and the
+    // next cell's first octet on 53 consecutive edges; one edge without an octet; its other
+    // 52 octets on consecutive edges
+    if (phy.xfer_q.size() < xfer_first + 106) fail("realign: fewer octets on the bus than sent");
+    else begin
+      bit ok = phy.xfer_q[xfer_first].soc;
+      for (int k = 1; k <= 53; k++) begin
+        if (phy.xfer_q[xfer_first+k].soc != (k == 53)) ok = 0;
+        if (k > 1 && phy.xfer_q[xfer_first+k].edge_no != phy.xfer_q[xfer_first+k-1].edge_no + 1)
+          ok = 0;
+      end
+      if (!ok)
+        fail("realign: the cut cell's rest and the start flag not the 53 octets of one transfer");
+      if (phy.xfer_q[xfer_first+54].edge_no != phy.xfer_q[xfer_first+53].edge_no + 2)
+        fail("realign: the enables after the start flag did not resume after one edge");
+      for (int k = 55; k <= 105; k++)
+      if (phy.xfer_q[xfer_first+k].soc ||
+          phy.xfer_q[xfer_first+k].edge_no != phy.xfer_q[xfer_first+k-1].edge_no + 1)
+        fail($sformatf("realign: octet %0d of the new cell out of place", k - 52));
+    end
+    reg_write(RegCtrl, ctrl_on);
+    wait_drain();
+    final_reads();
+    reg_read(RegCntBase + 12'(4 * CntRxCells), value);
+    if (int'(value) - (clk_side ? 0 : rx_before) != 2)
+      fail($sformatf("realign: RX_CELLS reads %0d, 2 cells expected after the reset", value));
+    if (int'(model.regs.cnt[CntDelivered]) - (clk_side ? 0 : delivered_before) != 2)
+      fail($sformatf(
+           "realign: %0d cells delivered after the reset, 2 expected", model.regs.cnt[CntDelivered]
+           ));
+  endtask
+
   // ---------------------------------------------------------------- test processes
   // Each test in a process of its own: the simulator inlines every task call, and one process
   // holding every test becomes one function too large to compile quickly.
@@ -1660,7 +2246,16 @@ module ucs_ipc_tb #(
         "saturate",
         "line_reset",
         "clk_reset",
-        "pair_reset"
+        "pair_reset",
+        "unassigned_gfc_pt",
+        "port_hold",
+        "port_corners",
+        "qram_cut_resend",
+        "qram_cut_replace",
+        "qram_cut_replace_late",
+        "qram_cut_early",
+        "realign_line_reset",
+        "realign_clk_reset"
     };
     foreach (names[k]) if (names[k] == name) return 1;
     return 0;
@@ -1816,6 +2411,70 @@ module ucs_ipc_tb #(
     @(tests_go);
     if (test_name == "pair_reset") begin
       t_pair_reset();
+      test_ended = 1;
+    end
+  end
+
+  initial begin
+    @(tests_go);
+    if (test_name == "unassigned_gfc_pt") begin
+      t_unassigned_gfc_pt();
+      test_ended = 1;
+    end
+  end
+  initial begin
+    @(tests_go);
+    if (test_name == "port_hold") begin
+      t_port_hold();
+      test_ended = 1;
+    end
+  end
+  initial begin
+    @(tests_go);
+    if (test_name == "port_corners") begin
+      t_port_corners();
+      test_ended = 1;
+    end
+  end
+  initial begin
+    @(tests_go);
+    if (test_name == "qram_cut_resend") begin
+      t_qram_cut_resend();
+      test_ended = 1;
+    end
+  end
+  initial begin
+    @(tests_go);
+    if (test_name == "qram_cut_replace") begin
+      t_qram_cut_replace(1'b0);
+      test_ended = 1;
+    end
+  end
+  initial begin
+    @(tests_go);
+    if (test_name == "qram_cut_replace_late") begin
+      t_qram_cut_replace(1'b1);
+      test_ended = 1;
+    end
+  end
+  initial begin
+    @(tests_go);
+    if (test_name == "qram_cut_early") begin
+      t_qram_cut_early();
+      test_ended = 1;
+    end
+  end
+  initial begin
+    @(tests_go);
+    if (test_name == "realign_line_reset") begin
+      t_realign(1'b0);
+      test_ended = 1;
+    end
+  end
+  initial begin
+    @(tests_go);
+    if (test_name == "realign_clk_reset") begin
+      t_realign(1'b1);
       test_ended = 1;
     end
   end

@@ -120,6 +120,14 @@ package ucs_ipc_tb_pkg;
       return c;
     endfunction
 
+    // Unassigned (ITU-T I.361: VPI 0, VCI 0, CLP 0, whatever the GFC and PT bits) or idle
+    // (ITU-T I.432: 0x0000_0001): the header masks of the specification's "Unassigned and idle
+    // cells", per header format.
+    function bit unassigned_or_idle(logic [31:0] h);
+      logic [31:0] mask = hdr_format != 0 ? 32'hFFFF_FFF1 : 32'h0FFF_FFF1;
+      return (h & mask) == 32'h0 || h == 32'h0000_0001;
+    endfunction
+
     function logic [31:0] header_of(logic [11:0] vpi, logic [15:0] vci, logic [2:0] pt, bit clp,
                                     logic [3:0] gfc);
       if (hdr_format != 0) return {vpi, vci, pt, clp};
@@ -180,13 +188,25 @@ package ucs_ipc_tb_pkg;
       logic [31:0] h;
       if (c.valid) c.vci = c.vci ^ 16'h8000;  // the index bits stay, the match fails
       h = random_header(c, -1);
-      if ((h & 32'hFFFF_FFFE) == 0) h[10] = 1'b1;
+      // VCI bit 6 lies above the index bits of the bench's configurations: the same entry, a miss
+      if (unassigned_or_idle(h)) h[10] = 1'b1;
       cell_words(h, ucs_ipc_hec::hec_of(h));
       misses_sent++;
     endfunction
 
+    // With clp 1 the idle cell; with clp 0 an unassigned cell with random PT bits and, in the
+    // UNI format, random GFC bits.
     function void push_unassigned(bit clp);
-      logic [31:0] h = {31'h0, clp};
+      logic [ 3:0] gfc = hdr_format == 0 ? 4'($urandom) : 4'h0;
+      logic [ 2:0] pt = 3'($urandom);
+      logic [31:0] h = clp ? 32'h0000_0001 : header_of(12'h000, 16'h0000, pt, 1'b0, gfc);
+      cell_words(h, ucs_ipc_hec::hec_of(h));
+      unassigned_sent++;
+    endfunction
+
+    // An unassigned cell with the given GFC (UNI only) and PT bits.
+    function void push_unassigned_fields(logic [3:0] gfc, logic [2:0] pt);
+      logic [31:0] h = header_of(12'h000, 16'h0000, pt, 1'b0, gfc);
       cell_words(h, ucs_ipc_hec::hec_of(h));
       unassigned_sent++;
     endfunction
