@@ -14,7 +14,7 @@ PYTHON ?= python3
 export PYTHONDONTWRITEBYTECODE := 1
 
 RTL_V := $(wildcard rtl/*.v)
-HDL_FILES := $(RTL_V) $(wildcard rtl/include/*.vh rtl/checkers/*.sv tb/*.sv tb/*/*.sv tb/*/*.v \
+HDL_FILES := $(RTL_V) $(wildcard rtl/include/*.vh rtl/checkers/*.sv tb/*.sv tb/*/*.sv tb/*/*.svh tb/*/*.v \
   formal/*.sv)
 CHECKERS_F := rtl/checkers/checkers.f
 # The released element and fabric's test lists (also the coverage and mutants runs), then

@@ -1,3 +1,4 @@
++incdir+tb/common
 tb/common/ucs_apb_if.sv
 tb/lnk/ucs_lnk_tx_model_pkg.sv
 tb/lnk/ucs_lnk_rx_model_pkg.sv

@@ -1,3 +1,4 @@
++incdir+tb/common
 tb/common/ucs_apb_if.sv
 tb/lnk/ucs_lnk_tx_model_pkg.sv
 tb/tgen/ucs_tcell_pkg.sv
