@@ -493,14 +493,14 @@ queue: the head advances and the fill falls by one at the result's edge.
 ``ucs_lnk_tx`` (fabric link specification, section "ucs_lnk_tx") takes ``cfg_deploy`` from
 ``CTRL.DEPLOY``, ``cfg_launch``, ``cfg_ack``, ``cfg_frame_len`` and ``cfg_retry_limit`` from
 the registers ``LAUNCH``, ``ACK``, ``FRAME_LEN`` and ``RETRY_LIMIT``, unregistered; its
-``frame_start``, ``ack_to_input`` and ``data_out`` are the block's pins, its ``cell_src`` is
-the offered cell's source port from the offer register (section 9.2), not ``CTRL.PORT``
-itself. Its ``lnk_tx_cfg_err`` sets ``STATUS.CFG_ERR``. The routing byte, tag, pads, CRC, cut
-and result rules are the transmitter's. The settings are checked as they are at each edge:
-from the reset settings (16x16 fabric) to the 4x4 element's, write ``CTRL.DEPLOY = 0`` first
-(``LAUNCH`` 6, ``ACK`` 37 and ``FRAME_LEN`` 64 are valid for both deployments), then
-``LAUNCH`` and ``ACK``; writing ``LAUNCH = 1`` while ``DEPLOY`` is still 1 is an invalid
-setting for a few edges and leaves ``STATUS.CFG_ERR`` set until software clears it.
+``frame_start``, ``ack_to_input`` and ``data_out`` are the block's pins, and its cell source
+is the offer register (section 9.2). Its ``lnk_tx_cfg_err`` sets ``STATUS.CFG_ERR``. The
+routing byte, tag, pads, CRC, cut and result rules are the transmitter's. The settings are
+checked as they are at each edge: from the reset settings (16x16 fabric) to the 4x4
+element's, write ``CTRL.DEPLOY = 0`` first (``LAUNCH`` 6, ``ACK`` 37 and ``FRAME_LEN`` 64 are
+valid for both deployments), then ``LAUNCH`` and ``ACK``; writing ``LAUNCH = 1`` while
+``DEPLOY`` is still 1 is an invalid setting for a few edges and leaves ``STATUS.CFG_ERR`` set
+until software clears it.
 
 *Source port.* A cell takes ``CTRL.PORT``, as it stands at that edge, as its source port at
 the first selection edge that offers it (section 9.2), and every later offer of the same cell
@@ -536,26 +536,63 @@ The selection edges are:
    ``lnk_tx_retry`` without ``lnk_tx_launch`` (the transmitter ignores offers before the
    next edge, fabric link specification section "Cell source and byte schedule");
 2. every edge at which the offer register holds no offer and no cell is in flight;
-3. edge ``t0 + 1`` of each frame, when the transmitter's ``LAUNCH`` for that frame (from the
-   registers at ``t0 - 3``) is 4 or more, so that its offer edge ``t0 + LAUNCH - 2`` lies at
-   or after ``t0 + 2``, and no cell is in flight.
+3. edge ``t0 + 1`` after a frame start at ``t0``, when no cell is in flight and ``LAUNCH``
+   is 4 or more in each of ``settings(t0 - 3)``, ``settings(t0 - 2)`` and
+   ``settings(t0 - 1)`` (fabric link specification, section "Settings"; absent settings
+   count as less than 4).
 
-A cell is *in flight* from the edge of its ``lnk_tx_launch`` to the edge of its result. The
-offer therefore changes only from no offer to an offer (2), after a result (1), and at the
-start of a frame with a late enough launch point (3). *Strict priority*: a launched low cell
-was chosen at a selection edge at which the high queue was empty. A high cell committed
-after that edge, while the low cell is offered, waits for the next selection edge: with
-``LAUNCH >= 4`` (the fabric default is 6) that is the next frame's ``t0 + 1``, so it goes
-first in the next frame at the latest; with ``LAUNCH`` 1 to 3 (the 4x4 element default is
-1) the low cell is launched first and the high cell follows in the frame after its result.
+A cell is *in flight* from the edge of its ``lnk_tx_launch`` to the edge of its result.
+
+*No launch is pending at a selection edge.* A launch at a load edge ``l`` takes the offer
+of its offer edge ``o = l - 1`` and shows ``lnk_tx_launch`` at ``ta = l + 1``; an offer loaded
+at edge ``e`` is seen from ``e + 1``. A change at ``e`` therefore harms only a launch at
+``l = e`` or ``l = e + 1``, which takes the old offer while the IPC records the new one as in
+flight at ``ta``; a launch at ``l <= e - 1`` has its cell in flight at ``e``, which edges 2
+and 3 exclude and edge 1 is the result of. At edge 1 the earliest launch is at ``e + 2``
+(its offer edge comes after the result pulse, fabric link specification, section "Cell
+source and byte schedule"). At edge 2 the offer at ``e`` is none, so nothing launches at
+``e + 1``, nor at ``e``: the offer at ``e - 1`` was none too, or was withdrawn at a selection
+edge ``e - 1``, at which no launch at ``e`` was pending. At edge 3, ``e = t0 + 1``, a frame
+start at ``t`` has its load edge at ``t + max(LAUNCH, 1) - 1``, with ``LAUNCH`` from
+``settings(t - 3)``, and a later frame start takes it away (fabric link specification,
+section "Frames and the launch point"), so no load edge comes at ``t0 + 1`` or ``t0 + 2``
+when every row holds:
+
+.. table:: Load edges near a selection edge ``t0 + 1`` (``L = max(LAUNCH, 1)``)
+
+   ===================== ===================== ===================== ====================
+   frame start           its ``LAUNCH`` from   its load edge         after ``t0 + 2`` if
+   ===================== ===================== ===================== ====================
+   before ``t0``         \-                    none from ``t0`` on   always (taken away)
+   ``t0``                ``settings(t0 - 3)``  ``t0 + L - 1``        ``L >= 4``
+   ``t0 + 1``            ``settings(t0 - 2)``  ``t0 + L``            ``L >= 3``
+   ``t0 + 2``            ``settings(t0 - 1)``  ``t0 + L + 1``        ``L >= 2``
+   ``t0 + 3`` or later   \-                    ``t0 + 3`` or later   always
+   ===================== ===================== ===================== ====================
+
+A frame start at ``t0 + 2`` is not known at ``t0 + 1``, so edge 3 needs every row to hold;
+one threshold of 4 for all three settings covers them.
+
+The offer therefore changes only from no offer to an offer (2), after a result (1), and at
+``t0 + 1`` of a frame whose launch point is late enough (3). *Strict priority*: a launched
+low cell was chosen at a selection edge at which the high queue was empty. A high cell
+committed after that edge, while the low cell is offered, waits for the next selection
+edge: with ``LAUNCH >= 4`` (the fabric default is 6) that is the next frame's ``t0 + 1``, so
+it goes first in the next frame at the latest; with ``LAUNCH`` 1 to 3 (the 4x4 element
+default is 1) the low cell is launched first and the high cell follows in the frame after
+its result. A frame that starts two or three edges after a ``LAUNCH`` write (completing at
+``w``, section 11.1, so ``t0 = w + 2`` or ``w + 3``) that lowers ``LAUNCH`` from 4 or more to
+3 or less has no edge 3 either: there too the offered low cell keeps its offer and goes
+first (launched with ``LAUNCH`` from ``settings(t0 - 3)`` unless a later frame start takes
+its load edge), and the high cell follows in the frame after its result.
 
 9.3 Retry, replacement and the retry count
 ------------------------------------------
 
 A cell whose result is ``lnk_tx_retry`` stays at its queue head and is held by the
 transmitter. At that selection edge the IPC offers the head of the high queue if there is
-one, else the head of the low queue, which is the retried cell itself when it is a low one
-or when the retried cell is high:
+one, else the head of the low queue (section 9.2): the retried cell itself when it is high,
+or when it is low and the high queue is empty, and otherwise a high cell:
 
 * the same cell: ``cell_new = 0``, resent unchanged, its retries count on towards
   ``RETRY_LIMIT``;
@@ -591,32 +628,37 @@ and a two-word ring for words 1 .. 12 (word ``j`` in entry ``j mod 2``):
 * **Cut.** A launch cut at edge ``t'`` (``lnk_tx_cut`` at ``t' + 1``) makes the reads that
   come at edges up to ``t'`` and none after: at ``t' + 1`` its pending request is withdrawn
   before the port serves it and the ring stops, so ``t' + 1`` is left to the writer or APB.
-  None of those reads serves a byte after the cut (the transmitter requests none after its
-  cut edge, fabric link specification, section "Cell source and byte schedule"). The reads
-  that the cut starts are requested at ``t' + 1`` and read from ``t' + 2`` on: word 1 of the
-  resend at a ``LAUNCH = 1`` cut (the ring restarts, the head word stays), or the head word
-  of a new selection (a replacement, or the next cell after a drop).
+  A word read up to ``t'`` may hold bytes that were due after ``t'``; those bytes are never
+  requested (the transmitter requests none after its cut edge, fabric link specification,
+  section "Cell source and byte schedule"). The reads that the cut starts are requested at
+  ``t' + 1`` and read from ``t' + 2`` on: word 1 of the resend at a ``LAUNCH = 1`` cut (the
+  ring restarts, the head word stays), or the head word of a new selection (a replacement,
+  or the next cell after a drop).
 * **Output.** The request (``lnk_tx_rd_idx``) is registered at ``ta + k``; at ``ta + k + 1``
   the byte is selected from the head word (``k < 4``) or the ring and registered into
   ``cell_data``, which the transmitter samples at ``ta + k + 2``.
 
 .. table:: Read deadlines (a read requested at ``r`` is in its register at ``r + 2`` when
-           the port is free at ``r + 1``; a register is used at the edge after it loads)
+           the port is free at ``r + 1``; a register is used at the edge after it loads;
+           slack: the edges a read may wait after its earliest read, ``r + 1``, or
+           ``r1 + 2`` for word 2)
 
    ============== ======================= ======================= ==============
    word           requested at            in its register by      slack (edges)
    ============== ======================= ======================= ==============
    0 (head)       ``e``                   ``ta >= e + 3``         1
    1              ``ta``                  ``ta + 4``              2
-   2              word 1's read           ``ta + 8``              5
+   2              word 1's read ``r1``    ``ta + 8``              4
    ``j >= 3``     ``ta + 4j - 4``         ``ta + 4j``             2
    ============== ======================= ======================= ==============
 
-A read waits for the writer, which writes at most once in any 4 edges (section 10), and,
-when its request loads at the edge of another read, for the edge after that read. That
-happens only to:
+Word 2's earliest read is ``r1 + 2``, as the reader never reads at two edges in a row; its
+slack of 4 holds for ``r1 = ta + 1`` (latest read ``ta + 7``). A read waits for the writer,
+which writes at most once in any 4 edges (section 10), and, when its request loads at the
+edge of another read, for the edge after that read. That happens only to:
 
-* word 2, loaded at word 1's read: with slack 5 the two waits do no harm;
+* word 2, loaded at word 1's read: a write delays word 1 (``r1 = ta + 2``) or word 2, not
+  both, so word 2 is read by ``ta + 4``, three edges before its deadline;
 * a head word loaded at a selection edge ``e`` at which an earlier selection's head word is
   read (no ring read comes at a selection edge: an uncut launch's last one is long before
   its result, a cut launch's pending one is withdrawn at its result edge). If that read was
@@ -628,14 +670,15 @@ happens only to:
   cell's header word, judged four words after the END, is written at ``e + 4`` or later. The
   head word waits one edge.
 
-Every other read waits for the writer alone: every read but word 2 waits at most one edge,
-and the link carries a byte at every edge from the routing byte to the CRC.
+Every other read waits for the writer alone, at most one edge, within its slack: every read
+meets its deadline, and the link carries a byte at every edge from the routing byte to the
+CRC.
 
 9.5 Throughput
 --------------
 
-* A committed cell is offered from the next selection edge; with no cell in flight that is
-  the edge after the commit, so it can be launched with its offer edge two edges after the
+* A cell committed while no cell is offered or in flight is offered at the edge after the
+  commit (selection edge 2), so it can be launched with its offer edge two edges after the
   commit.
 * After a result at edge ``d + 1`` the next cell (or the resend) is offered at ``d + 1`` and
   seen at ``d + 2``, the earliest offer edge the transmitter accepts: a cell is launched in
@@ -1032,7 +1075,7 @@ Fixed latencies on ``clk``, from the edge ``R`` at which a FIFO word is read (se
    of 53 octets
    counters and ``MISS_HDR`` of a cell               ``J + 1`` (read back from ``J + 3``)
    ``STATUS`` bit of a cell event                    ``J + 1``
-   first selection that can offer a committed cell   ``J + 1`` (no cell in flight)
+   first selection that can offer a committed cell   ``J + 1`` (no cell offered or in flight)
    link counters after a transmitter pulse at ``p``  ``p + 1``
    ================================================= ==========================================
 
@@ -1051,9 +1094,9 @@ What a model may compare, and at which granularity:
 * **Order.** Per queue, cells leave in the order they were committed; each committed cell is
   launched until delivered or dropped at the retry limit. Across queues the rule of section
   9.2 holds at the selection edges; a model that does not track clk edges checks, while
-  the settings are valid and frames of one length ``L`` run, that no low cell is launched
-  in a frame whose offer edge came at least ``L + 4`` edges after the commit of a high cell
-  that was still queued and not in flight.
+  the settings are valid and not written and frames of one length ``L`` run that cut no
+  cell, that no low cell is launched in a frame whose offer edge came at least ``L + 4``
+  edges after the commit of a high cell that was still queued and not in flight.
 * **Counters and status, after the traffic drains**, exactly; the identities of section 13
   at any quiet point.
 * **Drops for full queues and selective discard, exactly**, while nothing leaves the queues
@@ -1204,12 +1247,21 @@ alone.
    ``a_que_fill_lo_ptrs``
    ``a_que_no_pop_empty``,        no pop of an empty queue, no commit to a full one
    ``a_que_no_commit_full``
-   ``a_que_one_user``             one user of the queue RAM port per edge
+   ``a_que_one_user``             one user of the queue RAM port per edge (the grants exclude
+                                  each other by construction; the assertion states the invariant)
+   ``a_que_read_spacing``         link reads of the queue RAM at least two edges apart
+                                  (section 9.4)
+   ``a_que_port_three_of_four``   the writer and the link reader use at most 3 of any 4
+                                  consecutive edges (section 10)
    ``a_que_write_spacing``        queue RAM writes at least four edges apart (section 10)
    ``a_que_apb_served``           the APB window gets the port within three edges
    ``a_tx_head_byte_own_cell``,   every byte the transmitter takes comes from the head word or
    ``a_tx_ring_byte_own_word``    ring entry that holds that word of the cell in flight (a shadow
-                                  fed by the grants and landings)
+                                  fed by the grants and landings, naming a cell by its slot and
+                                  the pops of that slot before its read)
+   ``a_tx_cut_no_read``,          no queue RAM read at a cut's result edge; after the cut the
+   ``a_tx_cut_ring_stops``        next ring read is word 1 of a new launch, none of the cut
+                                  launch's (section 9.4, "Cut")
    ``a_tx_offer_held_in_flight``  the offer's valid, priority, slot, destination and ``cell_new``
                                   do not change from a launch to its result (``cell_src``: the
                                   transmitter's checker)

@@ -67,7 +67,8 @@ module ucs_ipc_tx #(
   reg                         tx_infl_prio_q;
   reg                         tx_held_q;
   reg  [          SLOT_W-1:0] tx_held_slot_q;
-  // Frame start seen at the last edge, and LAUNCH >= 4 as the transmitter takes it (t0 - 3)
+  // Frame start seen at the last edge, and LAUNCH >= 4 in the registers of the last edges
+  // (bit i: i + 1 edges back)
   reg                         tx_fs_q;
   reg  [IPC_LAUNCH_DELAY-1:0] tx_late_q;
   // Read request register and the read landing one edge after its grant
@@ -147,9 +148,12 @@ module ucs_ipc_tx #(
   assign tx_held_slot_nx = (tx_retry & ~tx_launch) ? tx_infl_slot_q : tx_held_slot_q;
 
   // Selection edges: after a result, while there is no offer and nothing in flight, and at
-  // t0 + 1 when the frame's offer edge is two or more edges later.
+  // t0 + 1 when no load edge can come at t0 + 1 or t0 + 2, whose launch would take the offer
+  // of the edge before, unannounced: LAUNCH >= 4 at t0 - 3 puts the frame's own at t0 + 3 or
+  // later, and LAUNCH >= 4 at t0 - 2 and t0 - 1 does so for a frame start at t0 + 1 or
+  // t0 + 2, which takes its LAUNCH from there.
   assign tx_sel = tx_result | (~tx_off_vld_q & ~tx_in_flight_q) |
-      (tx_fs_q & tx_late_q[IPC_LAUNCH_DELAY-1] & ~tx_in_flight_q & ~tx_launch);
+      (tx_fs_q & (&tx_late_q[IPC_LAUNCH_DELAY-1:1]) & ~tx_in_flight_q & ~tx_launch);
 
   // A head popped at this edge leaves its queue; the new head has not been offered.
   assign tx_hd_seen_hi_ap = tx_hd_seen_hi_q & ~(tx_pop & tx_pop_prio);

@@ -99,7 +99,8 @@ localparam [7:0] IPC_ACK_RESET = 8'd37;
 localparam [15:0] IPC_FRAME_LEN_RESET = 16'd64;
 localparam [7:0] IPC_RETRY_RESET = 8'd0;
 localparam [15:0] IPC_CLP_TH_RESET = 16'hFFFF;
-// The offer may change at t0 + 1 when the transmitter's LAUNCH is at least this
+// The offer may change at t0 + 1 when LAUNCH is at least this in the registers at t0 - 3,
+// t0 - 2 and t0 - 1, from which the frames that can start at t0 to t0 + 2 take theirs
 localparam [7:0] IPC_LAUNCH_LATE_MIN = 8'd4;
 localparam integer IPC_LAUNCH_DELAY = 4;
 
