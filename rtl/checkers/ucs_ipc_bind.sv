@@ -94,6 +94,8 @@ bind ucs_ipc_tx ucs_ipc_tx_chk #(
     .tx_in_flight_q(tx_in_flight_q),
     .tx_infl_slot_q(tx_infl_slot_q),
     .tx_result     (tx_result),
+    .tx_pop        (tx_pop),
+    .tx_cut        (tx_cut),
     .tx_held_q     (tx_held_q),
     .tx_off_vld_q  (tx_off_vld_q),
     .tx_off_prio_q (tx_off_prio_q),

@@ -1,7 +1,8 @@
 // Bound checker of the input port controller's queues: fills within their slots and equal to
 // the pointer distance, no pop of an empty queue and no commit to a full one, one user of
-// the queue RAM port per edge, writes at least four edges apart, and the APB window served
-// within three edges.
+// the queue RAM port per edge, writes at least four edges apart, link reads at least two
+// apart, the writer and the link reader on at most 3 of any 4 edges, and the APB window
+// served within three edges.
 module ucs_ipc_queue_chk #(
     parameter int HI_SLOTS = 8,
     parameter int LO_SLOTS = 8,
@@ -51,6 +52,15 @@ module ucs_ipc_queue_chk #(
     return ((tail - first) - (head - first) + n) % n;
   endfunction
 
+  // The writer or the link reader on the port at each of the last three edges
+  logic       ipc_que_chk_busy;
+  logic [2:0] ipc_que_chk_busy_q;
+  assign ipc_que_chk_busy = que_wr_vld || que_tx_gnt;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ipc_que_chk_busy_q <= 3'b000;
+    else ipc_que_chk_busy_q <= {ipc_que_chk_busy_q[1:0], ipc_que_chk_busy};
+  end
+
   default clocking ipc_que_chk_cb @(posedge clk);
   endclocking
   // Assertions sample the asynchronous reset at the clock only to switch themselves off.
@@ -92,6 +102,14 @@ module ucs_ipc_queue_chk #(
   a_que_write_spacing :
   assert property (que_wr_vld |=> !que_wr_vld [* 3])
   else $error("ipc: queue RAM writes closer than four edges");
+
+  a_que_read_spacing :
+  assert property (que_tx_gnt |=> !que_tx_gnt)
+  else $error("ipc: link reads of the queue RAM at two consecutive edges");
+
+  a_que_port_three_of_four :
+  assert property (!(ipc_que_chk_busy && (ipc_que_chk_busy_q == 3'b111)))
+  else $error("ipc: writer and link reader on the queue RAM port at four consecutive edges");
 
   a_que_apb_served :
   assert property (que_apb_req |-> ##[0:3] que_apb_gnt)

@@ -205,6 +205,10 @@ package ucs_ipc_model_pkg;
     bit miss_pending = 0;
     logic [31:0] miss_value;
     longint frame_t0 = -1000;
+    // frame start at the last edge, and LAUNCH >= 4 in settings(t), (t-1), (t-2), (t-3) as the
+    // transmitter takes them (0 at an edge in reset)
+    bit fs_prev = 0;
+    bit late_hist[4];
     bit irq_hist[3];
     // results for the bench
     qcell_t launched_cells[$];  // every launch, in order
@@ -213,6 +217,11 @@ package ucs_ipc_model_pkg;
     // LogDepth), CTRL writes (completion), QRAM_DATA reads (setup and completion)
     longint launch_edges[$], cut_edges[$], new_offer_edges[$], qram_write_edges[$];
     longint ctrl_write_edges[$], qram_read_setups[$], qram_read_dones[$];
+    // frame starts, commits (the END's judge edge, with the priority) and LAUNCH writes
+    // (completion, with the value), the latest LogDepth of each
+    longint fs_edges[$], commit_edges[$], launch_write_edges[$];
+    bit commit_prios[$];
+    logic [7:0] launch_write_values[$];
     int n_judged = 0, n_commits = 0, n_selections = 0, n_replacements = 0;
     // counter writes that met an increment of the same counter at their edge
     int n_clear_with_event = 0;
@@ -289,6 +298,8 @@ package ucs_ipc_model_pkg;
       lnk_cut = 0;
       lnk_cfg_err = 0;
       rd_en_hist = '{0, 0};
+      fs_prev = 0;
+      late_hist = '{0, 0, 0, 0};
     endfunction
 
     // ---------------------------------------------------------------- reset pins
@@ -655,6 +666,12 @@ package ucs_ipc_model_pkg;
         next_id++;
         commit_pending = 1;
         commit_cell = c_cell;
+        commit_edges.push_back(edge_no);
+        commit_prios.push_back(c_cell.prio);
+        if (commit_edges.size() > LogDepth) begin
+          void'(commit_edges.pop_front());
+          void'(commit_prios.pop_front());
+        end
       end
       c_hdr_seen = 0;
     endfunction
@@ -748,11 +765,11 @@ package ucs_ipc_model_pkg;
       return qc.payload[k-4];
     endfunction
 
-    function bit launch_point_late(longint t0);
-      // LAUNCH of the frame from the registers at t0 - 3 (after edge t0 - 4)
-      int back = int'(edge_no - (t0 - 4));
-      if (back < 0 || back >= HistDepth) return 0;
-      return hist[back].launch[7:0] >= 4;
+    // At edge t0 + 1 (before this edge's settings join late_hist): the frames that may start at
+    // t0, t0 + 1 and t0 + 2 all take LAUNCH >= 4, from settings(t0 - 3), (t0 - 2) and (t0 - 1),
+    // so that no offer edge of theirs lies at or before t0 + 1.
+    function bit late_selection_allowed();
+      return late_hist[1] && late_hist[2] && late_hist[3];
     endfunction
 
     function regs_t snapshot();
@@ -925,7 +942,15 @@ package ucs_ipc_model_pkg;
         end
         RegStatus: regs.status = regs.status & ~in.pwdata;
         RegIrqEn: regs.irq_en = in.pwdata & 32'h7FF;
-        RegLaunch: regs.launch = in.pwdata & 32'hFF;
+        RegLaunch: begin
+          regs.launch = in.pwdata & 32'hFF;
+          launch_write_edges.push_back(edge_no);
+          launch_write_values.push_back(in.pwdata[7:0]);
+          if (launch_write_edges.size() > LogDepth) begin
+            void'(launch_write_edges.pop_front());
+            void'(launch_write_values.pop_front());
+          end
+        end
         RegAck: regs.ack = in.pwdata & 32'hFF;
         RegFrameLen: regs.frame_len = in.pwdata & 32'hFFFF;
         RegRetryLimit: regs.retry_limit = in.pwdata & 32'hFF;
@@ -1039,7 +1064,11 @@ package ucs_ipc_model_pkg;
       rd_en_hist[0]   = rd_en_now;
       rd_idx_hist[0]  = rd_idx_now;
       rd_cell_hist[0] = flight_cell;
-      if (in.frame_start) frame_t0 = edge_no;
+      if (in.frame_start) begin
+        frame_t0 = edge_no;
+        fs_edges.push_back(edge_no);
+        if (fs_edges.size() > LogDepth) void'(fs_edges.pop_front());
+      end
       // results and the pop at the result's edge
       popped_hi = (l_delivered || l_dropped) && flight_cell.prio;
       popped_lo = (l_delivered || l_dropped) && !flight_cell.prio;
@@ -1069,7 +1098,10 @@ package ucs_ipc_model_pkg;
       // selection of the offer
       sel = l_delivered || l_dropped || (l_retry && !l_launch);
       if (!offer_valid && !in_flight_now) sel = 1;
-      if (edge_no == frame_t0 + 1 && launch_point_late(frame_t0) && !in_flight_now) sel = 1;
+      if (fs_prev && late_selection_allowed() && !in_flight_now) sel = 1;
+      fs_prev = in.frame_start;
+      for (int k = 3; k > 0; k--) late_hist[k] = late_hist[k-1];
+      late_hist[0] = set_now.launch >= 8'd4;
       if (sel) begin
         n_selections++;
         choose_valid = 0;

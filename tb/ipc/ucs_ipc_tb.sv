@@ -2218,6 +2218,225 @@ module ucs_ipc_tb #(
            ));
   endtask
 
+  // An offer changed while a launch could be pending (the 4x4 element, FRAME_LEN 64): a low
+  // cell offered while no frame starts, LAUNCH 4 in settings(t0 - 3) and race_launch from
+  // t0 - 2 (a LAUNCH write completing at t0 - 3), frame starts at t0 and t0 + race_k; with
+  // race 1 a high cell committed at t0, with race 2 a CTRL write clearing ENABLE completing at
+  // t0 - 9 (no selection edge comes before t0 + 1, which sees it clear). The frame at
+  // t0 + race_k launches with its offer edge at t0 + race_k + race_launch - 2: at or before
+  // t0 + 1 for (1, 1), (2, 1) and (1, 2). The specification ("Offer and strict priority") lets
+  // the offer change at t0 + 1 only if LAUNCH is 4 or more in settings(t0 - 3), (t0 - 2) and
+  // (t0 - 1); the model decides what follows, every link byte, counter and queue is compared,
+  // and each alignment is checked.
+  int race = 0;
+  longint race_launch = 1, race_k = 1;
+
+  task automatic t_launch_race();
+    logic [31:0] ctrl_on = {24'h0, 4'(seed % 16), 1'b0, deploy, 1'b1, 1'b1};
+    longint t0, j_end = -1, ta;
+    int low_id, delivered_before, cells_in = race == 1 ? 2 : 1, fs_seen = 0;
+    if (deploy || frame_len != 64 || !(race == 1 || race == 2) || race_launch < 1 ||
+        race_launch > 3 || race_k < 1 || race_k > 3) begin
+      fail($sformatf(
+           "launch_race: needs deploy 0, frame 64, race 1 or 2, LAUNCH' and k 1 .. 3: %0d %0d %0d %0d %0d",
+           deploy,
+           frame_len,
+           race,
+           race_launch,
+           race_k
+           ));
+      return;
+    end
+    wait_drain();
+    frames_on = 0;
+    wait_clk(2 * frame_len);
+    reg_write(RegLaunch, 32'd4);
+    delivered_before = int'(model.regs.cnt[CntDelivered]);
+    push_hit(0, 0, 0);
+    while (!model.offer_valid || !phy.idle() || model.words.size() > 0 || model.pipe.size() > 0)
+      past_negedge();
+    if (model.offer_cell.prio) fail("launch_race: the first cell offered is not a low cell");
+    low_id = model.offer_cell.id;
+    if (race == 1) begin
+      push_hit(1, 0, 0);
+      // the high cell's END (DATA 12 with END): its judge edge from the read edge of its 53rd
+      // octet, eleven edges ahead
+      while (j_end < 0) begin
+        past_negedge();
+        foreach (model.pipe[k])
+        if (model.pipe[k].kind == EN_DATA && model.pipe[k].word_no == 12 && model.pipe[k].with_end)
+          j_end = model.pipe[k].j_edge;
+        foreach (model.words[k])
+        if (model.words[k].last && model.words[k].r_edge >= 0)
+          j_end = model.words[k].r_edge + JudgeLatency;
+      end
+      t0 = j_end;
+      if (t0 - 8 < model.edge_no) begin
+        fail($sformatf(
+             "launch_race: the high cell's END found at %0d, too late for t0 = %0d",
+             model.edge_no,
+             t0
+             ));
+        return;
+      end
+    end else begin
+      t0 = model.edge_no + 20;
+    end
+    fs_plan.push_back(t0);
+    fs_plan.push_back(t0 + race_k);
+    if (race == 2) begin
+      to_edge(t0 - 14);
+      apb_start(1'b1, RegCtrl, {ctrl_on[31:1], 1'b0});
+      apb_finish();
+    end
+    to_edge(t0 - 8);
+    apb_start(1'b1, RegLaunch, 32'(race_launch));
+    apb_finish();
+    to_edge(t0);
+    if (!model.offer_valid || model.offer_cell.id != low_id || model.in_flight)
+      fail($sformatf("launch_race: the low cell not offered, or a cell in flight, at t0 = %0d", t0
+           ));
+    ta = t0 + race_k + race_launch;
+    to_edge(ta + 2);
+    // the alignment: LAUNCH 4 up to settings(t0 - 3), race_launch from t0 - 2; the frame starts;
+    // the commit or the ENABLE clear; the launch of the frame at t0 + k
+    if (model.launch_write_edges.size() < 2 || model.launch_write_edges[$] != t0 - 3 ||
+        model.launch_write_values[$] != 8'(race_launch) ||
+        model.launch_write_values[$-1] != 8'd4 || model.launch_write_edges[$-1] >= t0 - 3)
+      fail($sformatf(
+           "launch_race: LAUNCH not 4 up to t0 - 3 and %0d from t0 - 2 (t0 = %0d)", race_launch, t0
+           ));
+    foreach (model.fs_edges[k])
+      if (model.fs_edges[k] >= t0 - 8) begin
+        fs_seen++;
+        if (model.fs_edges[k] != t0 && model.fs_edges[k] != t0 + race_k)
+          fail($sformatf("launch_race: a frame start at %0d, t0 = %0d", model.fs_edges[k], t0));
+      end
+    if (fs_seen != 2 || !edge_in(model.fs_edges, t0) || !edge_in(model.fs_edges, t0 + race_k))
+      fail($sformatf("launch_race: no frame starts at t0 = %0d and t0 + %0d alone", t0, race_k));
+    if (race == 1) begin
+      bit high_at_t0 = 0;
+      foreach (model.commit_edges[k])
+      if (model.commit_edges[k] == t0 && model.commit_prios[k]) high_at_t0 = 1;
+      if (!high_at_t0) fail($sformatf("launch_race: no high cell committed at t0 = %0d", t0));
+    end else begin
+      if (model.ctrl_write_edges.size() == 0 || model.ctrl_write_edges[$] != t0 - 9 ||
+          model.regs.ctrl[0] != 1'b0)
+        fail($sformatf("launch_race: CTRL.ENABLE not cleared at t0 - 9 = %0d", t0 - 9));
+    end
+    if (!edge_in(model.launch_edges, ta))
+      fail($sformatf("launch_race: no launch at t0 + %0d + %0d = %0d", race_k, race_launch, ta));
+    $display("METRIC ipc_launch_race race %0d launch %0d k %0d t0 %0d launch at %0d prio %0d",
+             race, race_launch, race_k, t0, ta,
+             model.launched_cells.size() > 0 ? int'(model.launched_cells[$].prio) : -1);
+    if (race == 2) reg_write(RegCtrl, ctrl_on);
+    frames_on = 1;
+    wait_drain();
+    final_reads();
+    if (int'(model.regs.cnt[CntDelivered]) - delivered_before != cells_in)
+      fail($sformatf(
+           "launch_race: %0d of %0d cells delivered",
+           int'(model.regs.cnt[CntDelivered]) - delivered_before,
+           cells_in
+           ));
+  endtask
+
+  // Headers just outside the unassigned rule (specification, "Unassigned and idle cells"):
+  // VPI 0, VCI 0 and CLP 1 with a non-zero GFC or PT, and in the NNI format VPI 0 .. 7 zero with
+  // VPI 8 .. 11 not; they are looked up, all at table index 0. Beside them unassigned cells
+  // with GFC and PT bits and idle cells. Three rounds: entry 0 holds another connection (every
+  // boundary header misses), then the connection VPI 0 / VCI 0, then (NNI) VPI 0x800 / VCI 0
+  // (the headers with that VPI and VCI hit and are delivered). The bench counts the expected
+  // outcomes by its own reading of the rule; the model compares every edge and read.
+  task automatic t_unassigned_edges();
+    logic [31:0] value;
+    int exp_unassigned = 0, exp_miss = 0, exp_queued = 0, rounds = HDR_FORMAT != 0 ? 3 : 2;
+    int rx_before = int'(model.regs.cnt[CntRxCells]);
+    int una_before = int'(model.regs.cnt[CntUnassigned]);
+    int miss_before = int'(model.regs.cnt[CntMiss]);
+    int queued_before = int'(model.regs.cnt[CntQueued]);
+    int cells_in = 0;
+    for (int round = 0; round < rounds; round++) begin
+      logic [31:0] headers[$];
+      ipc_conn_t entry0 = random_conn(0, 1'b1);
+      if (round == 1) begin
+        entry0.vpi = 12'h000;
+        entry0.vci = 16'h0000;
+      end else if (round == 2) begin
+        entry0.vpi = 12'h800;
+        entry0.vci = 16'h0000;
+      end
+      wait_drain();
+      builder.conns[0] = entry0;
+      write_entry(0, entry0);
+      if (HDR_FORMAT == 0) begin
+        // CLP 1 with GFC bits, with PT bits, with both; the idle cell; unassigned with both
+        for (int g = 1; g < 16; g += 3) headers.push_back({4'(g), 8'h00, 16'h0000, 3'h0, 1'b1});
+        for (int p = 1; p < 8; p += 2) headers.push_back({4'h0, 8'h00, 16'h0000, 3'(p), 1'b1});
+        headers.push_back({4'h8, 8'h00, 16'h0000, 3'h4, 1'b1});
+        headers.push_back({4'hF, 8'h00, 16'h0000, 3'h7, 1'b1});
+        headers.push_back(32'h0000_0001);
+        headers.push_back({4'h5, 8'h00, 16'h0000, 3'h2, 1'b0});
+        headers.push_back({4'h0, 8'h00, 16'h0000, 3'h6, 1'b0});
+      end else begin
+        // VPI 8 .. 11 alone non-zero, CLP 0 (PT with and without bits) and CLP 1; VPI 0 with
+        // CLP 1 and PT bits; the idle cell; unassigned with PT bits
+        for (int v = 1; v < 16; v += 2)
+        headers.push_back({4'(v), 8'h00, 16'h0000, 3'(v % 8), 1'b0});
+        headers.push_back({4'h8, 8'h00, 16'h0000, 3'h0, 1'b0});
+        headers.push_back({4'h8, 8'h00, 16'h0000, 3'h3, 1'b1});
+        headers.push_back({4'h2, 8'h00, 16'h0000, 3'h0, 1'b1});
+        for (int p = 1; p < 8; p += 3) headers.push_back({12'h000, 16'h0000, 3'(p), 1'b1});
+        headers.push_back(32'h0000_0001);
+        headers.push_back({12'h000, 16'h0000, 3'h5, 1'b0});
+      end
+      foreach (headers[k]) begin
+        logic [31:0] h = headers[k];
+        logic [11:0] vpi = HDR_FORMAT != 0 ? h[31:20] : {4'h0, h[27:20]};
+        logic [15:0] vci = h[19:4];
+        if ((vpi == 12'h000 && vci == 16'h0000 && !h[0]) || h == 32'h0000_0001) exp_unassigned++;
+        else if (entry0.valid && entry0.vpi == vpi && entry0.vci == vci) exp_queued++;
+        else exp_miss++;
+        builder.push_header(h);
+        phy.push_words(builder.words, $urandom_range(0, 1) * $urandom_range(0, 100));
+        cells_in++;
+      end
+    end
+    wait_drain();
+    reg_read(RegCntBase + 12'(4 * CntRxCells), value);
+    if (int'(value) - rx_before != cells_in)
+      fail($sformatf(
+           "unassigned_edges: RX_CELLS rose by %0d, %0d cells sent",
+           int'(value) - rx_before,
+           cells_in
+           ));
+    reg_read(RegCntBase + 12'(4 * CntUnassigned), value);
+    if (int'(value) - una_before != exp_unassigned)
+      fail($sformatf(
+           "unassigned_edges: UNASSIGNED rose by %0d, expected %0d",
+           int'(value) - una_before,
+           exp_unassigned
+           ));
+    reg_read(RegCntBase + 12'(4 * CntMiss), value);
+    if (int'(value) - miss_before != exp_miss)
+      fail($sformatf(
+           "unassigned_edges: MISS rose by %0d, expected %0d", int'(value) - miss_before, exp_miss
+           ));
+    reg_read(RegCntBase + 12'(4 * CntQueued), value);
+    if (int'(value) - queued_before != exp_queued)
+      fail($sformatf(
+           "unassigned_edges: QUEUED rose by %0d, expected %0d",
+           int'(value) - queued_before,
+           exp_queued
+           ));
+    if (exp_miss == 0 || exp_queued == 0 || exp_unassigned == 0)
+      fail("unassigned_edges: an outcome the test needs has no cell");
+    final_reads();
+    require(CV_UNASSIGNED);
+    require(CV_MISS);
+    require(CV_DELIVERED);
+  endtask
+
   // ---------------------------------------------------------------- test processes
   // Each test in a process of its own: the simulator inlines every task call, and one process
   // holding every test becomes one function too large to compile quickly.
@@ -2255,7 +2474,9 @@ module ucs_ipc_tb #(
         "qram_cut_replace_late",
         "qram_cut_early",
         "realign_line_reset",
-        "realign_clk_reset"
+        "realign_clk_reset",
+        "launch_race",
+        "unassigned_edges"
     };
     foreach (names[k]) if (names[k] == name) return 1;
     return 0;
@@ -2480,6 +2701,21 @@ module ucs_ipc_tb #(
   end
 
   initial begin
+    @(tests_go);
+    if (test_name == "launch_race") begin
+      t_launch_race();
+      test_ended = 1;
+    end
+  end
+  initial begin
+    @(tests_go);
+    if (test_name == "unassigned_edges") begin
+      t_unassigned_edges();
+      test_ended = 1;
+    end
+  end
+
+  initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unknown";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
@@ -2492,6 +2728,9 @@ module ucs_ipc_tb #(
     void'($value$plusargs("cells=%d", cells));
     void'($value$plusargs("gap_max=%d", gap_max));
     void'($value$plusargs("limit=%d", limit));
+    void'($value$plusargs("race=%d", race));
+    void'($value$plusargs("race_launch=%d", race_launch));
+    void'($value$plusargs("race_k=%d", race_k));
     if ($test$plusargs("fabric")) deploy = 1;
     if ($test$plusargs("ack_noise")) ack_noise = 1;
     if ($test$plusargs("garbage")) phy.garbage = 1;

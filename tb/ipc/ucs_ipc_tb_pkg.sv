@@ -211,6 +211,11 @@ package ucs_ipc_tb_pkg;
       unassigned_sent++;
     endfunction
 
+    // A cell with the given header and its HEC.
+    function void push_header(logic [31:0] header);
+      cell_words(header, ucs_ipc_hec::hec_of(header));
+    endfunction
+
     // A hit cell with the given bits of the 40-bit header code word flipped; returns 1 when
     // the received word has a single-bit error's syndrome (found by trying every bit).
     function bit push_errored(int index, int bit_a, int bit_b);
