@@ -428,6 +428,30 @@ module ucs_ipc_sys_tb #(
   endtask
   // verilator lint_on UNUSEDSIGNAL
 
+  // The 53 octets of a cell with header h for the PHY of a port: the header, its HEC, the id in
+  // the first four payload octets and 44 random ones. The loops are kept rolled (unrolled, the
+  // simulator's code for them is many times larger). The port is an int of which the port
+  // count's width is used.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic void push_octets(int port, logic [31:0] h, logic [31:0] id, int gap);
+    logic [7:0] payload[48];
+    cell_req_t req;
+    payload[0] = id[31:24];
+    payload[1] = id[23:16];
+    payload[2] = id[15:8];
+    payload[3] = id[7:0];
+    /*verilator unroll_disable*/
+    for (int k = 4; k < 48; k++) payload[k] = 8'($urandom);
+    /*verilator unroll_disable*/
+    for (int octet = 0; octet < 4; octet++) req.words.push_back({octet == 0, h[31-8*octet-:8]});
+    req.words.push_back({1'b0, ucs_ipc_hec::hec_of(h)});
+    /*verilator unroll_disable*/
+    for (int k = 0; k < 48; k++) req.words.push_back({1'b0, payload[k]});
+    req.gap = gap;
+    cell_req[port].push_back(req);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // A cell on a random connection (a hot port's connections more often when set), its id in
   // the first four payload octets. GFC and PT are drawn in that order. The loops are kept
   // rolled (unrolled, the simulator's code for them is many times larger).
@@ -436,8 +460,6 @@ module ucs_ipc_sys_tb #(
     logic [3:0] gfc;
     logic [2:0] pt;
     logic [31:0] h;
-    logic [7:0] payload[48];
-    cell_req_t req;
     sent_t rec;
     /*verilator unroll_disable*/
     for (int tries = 0; tries < 50; tries++) begin
@@ -450,19 +472,7 @@ module ucs_ipc_sys_tb #(
     h   = {gfc, conns[index].vpi[7:0], conns[index].vci, pt, 1'b0};
     // a connection's VPI and VCI are never both 0 (make_table)
     if (dropped_unlooked(h)) fail($sformatf("bench: connection header %h is unassigned", h));
-    payload[0] = 8'(next_id >> 24);
-    payload[1] = 8'(next_id >> 16);
-    payload[2] = 8'(next_id >> 8);
-    payload[3] = 8'(next_id);
-    /*verilator unroll_disable*/
-    for (int k = 4; k < 48; k++) payload[k] = 8'($urandom);
-    /*verilator unroll_disable*/
-    for (int octet = 0; octet < 4; octet++) req.words.push_back({octet == 0, h[31-8*octet-:8]});
-    req.words.push_back({1'b0, ucs_ipc_hec::hec_of(h)});
-    /*verilator unroll_disable*/
-    for (int k = 0; k < 48; k++) req.words.push_back({1'b0, payload[k]});
-    req.gap = gap;
-    cell_req[port].push_back(req);
+    push_octets(port, h, next_id, gap);
     rec.id = next_id;
     rec.src = port;
     rec.dest = FABRIC != 0 ? int'(conns[index].dest) : int'(conns[index].dest[1:0]);
@@ -474,13 +484,9 @@ module ucs_ipc_sys_tb #(
 
   // A cell with VPI 0 and VCI 0: unassigned with GFC and PT drawn, idle, or CLP 1 with a GFC
   // or PT other than 0 (a lookup that misses). Its id (first four payload octets) is one that
-  // no connection's cell uses, so that a stored copy fails as a cell of unknown id. The port
-  // is an int of which the port count's width is used.
-  // verilator lint_off UNUSEDSIGNAL
+  // no connection's cell uses, so that a stored copy fails as a cell of unknown id.
   function automatic void push_unlooked(int port, int gap);
     logic [31:0] h;
-    logic [7:0] payload[48];
-    cell_req_t req;
     int kind = $urandom_range(0, 3);
     logic [3:0] gfc = 4'($urandom);
     logic [2:0] pt = 3'($urandom);
@@ -501,22 +507,9 @@ module ucs_ipc_sys_tb #(
       exp_miss_hdr[port] = h;
       cov_zero_vpi_vci_miss++;
     end
-    payload[0] = 8'((DropIdBase + next_drop_id) >> 24);
-    payload[1] = 8'((DropIdBase + next_drop_id) >> 16);
-    payload[2] = 8'((DropIdBase + next_drop_id) >> 8);
-    payload[3] = 8'(DropIdBase + next_drop_id);
+    push_octets(port, h, DropIdBase + next_drop_id, gap);
     next_drop_id++;
-    /*verilator unroll_disable*/
-    for (int k = 4; k < 48; k++) payload[k] = 8'($urandom);
-    /*verilator unroll_disable*/
-    for (int octet = 0; octet < 4; octet++) req.words.push_back({octet == 0, h[31-8*octet-:8]});
-    req.words.push_back({1'b0, ucs_ipc_hec::hec_of(h)});
-    /*verilator unroll_disable*/
-    for (int k = 0; k < 48; k++) req.words.push_back({1'b0, payload[k]});
-    req.gap = gap;
-    cell_req[port].push_back(req);
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // The counters and registers that the unlooked cells decide, read over APB at the end
   // against the bench's counts (the models judge the same reads); no interrupt is enabled, so
