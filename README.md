@@ -49,7 +49,7 @@ the specification's section "Integration".
 | `rtl/element.f`, `rtl/fabric.f`, `rtl/<block>.f` | file lists used by every tool (run from the repository root); each companion block's list names the library and link files it uses |
 | `rtl/checkers/` | bound SystemVerilog checkers, one checker list and bind file per block (`checkers.f` for the element and fabric); simulation only |
 | `tb/` | element and fabric reference model (`ucs_model_pkg.sv`), element and fabric benches, the test runner, the coverage and mutants scripts |
-| `tb/<block>/`, `tb/common/` | each companion block's model and benches; in `tb/common/` the APB master and the two UTOPIA PHY models shared by their benches, the element-or-fabric wrapper of the system benches (`ucs_switch_dut.sv`), and the two system benches' shared reporting, APB bus, counter readout and independent HEC, CRC and routing computations (`ucs_sys_tb_if.sv`, `ucs_sys_tb_pkg.sv`) |
+| `tb/<block>/`, `tb/common/` | each companion block's model and benches; in `tb/common/` the APB master and the two UTOPIA PHY models shared by their benches, the element-or-fabric wrapper of the system benches (`ucs_switch_dut.sv`), the APB writes ended by a reset pulse that the traffic generator and checker benches include (`ucs_apb_pulse.svh`), and the two system benches' shared reporting, APB bus, counter readout and independent HEC, CRC and routing computations (`ucs_sys_tb_if.sv`, `ucs_sys_tb_pkg.sv`) |
 | `tb/gen_filelist.py` | writes the RTL file lists of the benches that hold several blocks (`tb/pcsys/pcsys_rtl.f`, `tb/bringup/bringup_rtl.f`, `tb/opc/opc_sys_extra_rtl.f`, each saying so in its first line) from the block lists, each file once; `make lint` fails on a stale list |
 | `tb/pcsys/`, `tb/bringup/` | the port-controller system bench and the bring-up system bench |
 | `tb/gate/` | gate-level reset bench for the synthesized element (used by `make pnr`) |
@@ -143,27 +143,28 @@ Element and fabric:
 Companion blocks (each block's model and benches were written from its specification alone,
 independently of the RTL, and never read the RTL for expected values):
 
-- `ucs_fsgen` (`tests/cases/fsgen.list`, 49 runs): an edge-by-edge model predicts the frame
+- `ucs_fsgen` (`tests/cases/fsgen.list`, 53 runs): an edge-by-edge model predicts the frame
   start outputs, `irq` and `pready` at every edge and every APB response, at 4 outputs and 16
   links, 1 and 1, 8 and 32, 2 and 4: register map, every test mode (also while stopped), tap
   changes in and around the decision cycle, every skew pattern, clears on the edge of their
-  hardware update, start and stop, reset mid-frame, random initial state, random sessions,
-  every counter taken to saturation from a deposit just below it; frames generated equal
-  frames measured. A second bench drives a real `ucs_fabric16` from
-  the generator with per-link skews, reads every skew back and checks every fabric pin with
-  the composed element model, also under the test modes. Two deliberate test bugs on copies
-  (the model's commit latency, the back elements at delay 5) must be caught.
-- `ucs_trace` (`tests/cases/trace.list`, 85 runs): an edge-by-edge model checks every pin and
+  hardware update, start and stop, reset mid-frame, random initial state, random sessions, every
+  counter taken to saturation from a deposit just below it, APB writes ended by a reset pulse
+  between two edges; frames generated equal frames measured. A second bench drives a real
+  `ucs_fabric16` from the generator with per-link skews, reads every skew back and checks every
+  fabric pin with the composed element model, also under the test modes. Two deliberate test
+  bugs on copies (the model's commit latency, the back elements at delay 5) must be caught.
+- `ucs_trace` (`tests/cases/trace.list`, 91 runs): an edge-by-edge model checks every pin and
   APB response at three memory geometries: every trigger, pre-trigger depths 0 to full,
   post-trigger lengths, count saturation, runs of one, every run length in clocks, loop modes,
   every alignment delay, masks, the first-mismatch record, memories read back while idle and
-  refused with PSLVERR in each state of the engine that owns them (every transfer done by
-  access cycle 4), a replay of exactly the full memory, every comparator counter taken to
-  saturation from a deposit, misuse, reset, random sessions; the text format through
-  `tb/trace/trace_text.py`. The system bench captures a running front element, reads the
-  capture out, converts it to text and back, replays it into a second element with compare
-  on (zero mismatches) and into a back and an original element on copies (deliberate test
-  bugs), whose mismatch counts and first-mismatch records must equal the element model's.
+  refused with PSLVERR in each state of the engine that owns them (every transfer done by access
+  cycle 4), a replay of exactly the full memory, every comparator counter taken to saturation
+  from a deposit, misuse, reset (also pulses between two edges that end an APB write), random
+  sessions; the text format through `tb/trace/trace_text.py`. The system bench captures a
+  running front element, reads the capture out, converts it to text and back, replays it into a
+  second element with compare on (zero mismatches) and into a back and an original element on
+  copies (deliberate test bugs), whose mismatch counts and first-mismatch records must equal the
+  element model's.
 - Library cells (`tests/cases/lib.list`, 125 runs): the asynchronous FIFO against a cycle model
   and a queue at clock ratios 1:5, 1:2, 1:1, near 1 and the reverse, random phase, full
   throughput at the specified minimum depths, every reset pattern the specification allows,
@@ -189,67 +190,72 @@ independently of the RTL, and never read the RTL for expected values):
   16x16 fabric (`RX_OFFSET` 11) with receivers behind every output: "delivered" exactly when
   the cell is received good in a frame with a positive level, with the sent bytes, priority
   and route, truncations only of cut cells, no stray byte.
-- `ucs_ipc` (`tests/cases/ipc.list`, `ipc_sys.list`): a cell-level model with the
-  transmitter's model inside checks the UTOPIA enable at every line edge and the link,
-  `irq` and every APB response at every clk edge, at three parameter sets (UNI default, NNI
-  with other index bits, small queues): register map, back to back at full line rate with no
-  loss, all 40 single-bit header errors with correction on and off, double-bit errors and
-  the I.432 mode changes, unassigned and idle cells, misses with the last-miss header, table
-  writes during traffic, both queues full, CLP discard at the threshold and either side,
-  nacks to the retry limit, frame too short, cuts, short, long and orphan cells, PHY gaps,
-  strict priority with a retried low cell replaced by a high one, resets of both domains, of
-  each alone (during a transfer, between cells, with cells queued, during retries, across
-  the window in which a cell may be kept or abandoned) and of both in either order with any
-  overlap, compared exactly through the reset with the bound checkers on, every counter
-  taken to saturation from a deposit, `line_clk` at 50, 100, 490 and 500 MHz with random
-  phase, random traffic.
-  The system bench puts four controllers in front of an original element and sixteen in
-  front of the fabric, each scored by its own model with the real acknowledgements: every
-  cell delivered exactly once at its connection's port, translated, in order per connection,
-  or dropped at the retry limit.
-- `ucs_opc` (`tests/cases/opc.list`): a model checks `ack_from_output`, `irq` and `pready`
-  at every edge, every APB read, and the cells on UTOPIA in acceptance order with an
-  independently computed HEC, the latency from commit to the first octet and back-to-back
-  cells at their specified edges, at queue sizes 2, 16 and 64: queue to full with the level
-  negative exactly when no slot is left for a promise, refused cells never stored, CRC
-  errors, truncations and stray bytes counted, long back-pressure, slow and late-`TxClav`
-  PHYs, the port disabled, offset changes, clock ratios 2 to 10, resets of both domains, of
-  each alone (a line reset cutting a cell, between cells, with a full queue, under
-  back-pressure; a clk reset during a cell, which must be completed with 0x00) and of both
-  in any order, pulses between clock edges, compared exactly with the bound checkers on,
-  every counter taken to saturation from a deposit, random traffic. A system bench puts an OPC and a PHY model behind every output
-  of an original element or the fabric.
-- `ucs_tgen` (`tests/cases/tgen.list`): a model with the transmitter's model for every
-  stream checks every link byte, `pready`, `irq` and every read at every edge, at 16 and 4
-  links: the test cell against both worked examples, every destination, priority and load
-  mode, count limits, retries and drops, start and stop with settings changed while running,
-  cuts, held and close frame starts, the 4x4 deployment, invalid settings, resets, random runs,
-  also at 1 link; load periods up to 255, pushes at the edge of a pop, clears at the edge of
-  an increment; the counters taken to saturation and the frame and sequence numbers across
-  their wrap from deposits just below their limits.
-- `ucs_tchk` (`tests/cases/tchk.list`): a model with the receiver's model for every link
-  checks every pin and read; a link-side driver acting as generator and fabric carries an
-  independent fault injector (corrupted byte, corrupted tag, header and payload errors under
-  a good CRC, dropped, duplicated, reordered, misrouted and truncated cells, stray bytes), and
-  its own judge of what it sent checks every counter, the lost-cell gaps, the latency
-  statistics (modulo 2^32) and the first-error record; each injected fault must be reported
-  as its class. Every register is also cleared while cells commit; large and future-frame
-  latencies, misroutes onto every link; the counters, the latency statistics and
-  `FRAME_COUNT` taken to saturation and `FRAME_NUM` and the flows across their wrap from
-  deposits.
+- `ucs_ipc` (`tests/cases/ipc.list`, `ipc_sys.list`): a cell-level model with the transmitter's
+  model inside checks the UTOPIA enable at every line edge and the link, `irq` and every APB
+  response at every clk edge, at four parameter sets (UNI default, NNI with other index bits,
+  small queues, one slot per queue): register map, back to back at full line rate with no loss,
+  all 40 single-bit header errors with correction on and off, double-bit errors and the I.432
+  mode changes, unassigned cells with any GFC and PT bits and idle cells, misses with the
+  last-miss header, table writes during traffic, both queues full, CLP discard at the threshold
+  and either side, nacks to the retry limit, frame too short, cuts, short, long and orphan
+  cells, PHY gaps, strict priority with a retried low cell replaced by a high one, `PORT`
+  written while a cell is held, replaced or withdrawn (every send of a cell under the port of
+  its first offer), `QRAM_DATA` reads at the worst port use around cuts (completion by `s + 7`),
+  `LAUNCH` written just before frame starts one or two edges apart (no offer change while a
+  launch is pending), the unassigned rule's boundary headers in both formats, UTOPIA realignment
+  by a start flag after a reset, resets of both domains, of each alone (during a transfer,
+  between cells, with cells queued, during retries, across the window in which a cell may be
+  kept or abandoned) and of both in either order with any overlap, compared exactly through the
+  reset with the bound checkers on, every counter taken to saturation from a deposit, `line_clk`
+  at 50, 100, 490 and 500 MHz with random phase, random traffic. The system bench puts four
+  controllers in front of an original element and sixteen in front of the fabric, each scored by
+  its own model with the real acknowledgements: every cell delivered exactly once at its
+  connection's port, translated, in order per connection, or dropped at the retry limit; with
+  `+unlooked_pct`, unassigned, idle and VPI 0 / VCI 0 cells counted as the specification's rule
+  says.
+- `ucs_opc` (`tests/cases/opc.list`): a model checks `ack_from_output`, `irq` and `pready` at
+  every edge, every APB read, and the cells on UTOPIA in acceptance order with an independently
+  computed HEC, the latency from commit to the first octet and back-to-back cells at their
+  specified edges, at queue sizes 2, 16 and 64: queue to full with the level negative exactly
+  when no slot is left for a promise, refused cells never stored, CRC errors, truncations and
+  stray bytes counted, long back-pressure, slow and late-`TxClav` PHYs, the port disabled,
+  offset changes, clock ratios 2 to 10, resets of both domains, of each alone (a line reset
+  cutting a cell, between cells, with a full queue, under back-pressure; a clk reset during a
+  cell, which must be completed with 0x00) and of both in any order, pulses between clock edges
+  (also ending an APB write), compared exactly with the bound checkers on, every counter taken
+  to saturation from a deposit, random traffic. A system bench puts an OPC and a PHY model
+  behind every output of an original element or the fabric.
+- `ucs_tgen` (`tests/cases/tgen.list`): a model with the transmitter's model for every stream
+  checks every link byte, `pready`, `irq` and every read at every edge, at 16 and 4 links: the
+  test cell against both worked examples, every destination, priority and load mode, count
+  limits, retries and drops, start and stop with settings changed while running, cuts, held and
+  close frame starts, the 4x4 deployment, invalid settings, resets (also pulses between two
+  edges that end an APB write), random runs, also at 1 link; load periods up to 255, pushes at
+  the edge of a pop, clears at the edge of an increment; the counters taken to saturation and
+  the frame and sequence numbers across their wrap from deposits just below their limits.
+- `ucs_tchk` (`tests/cases/tchk.list`): a model with the receiver's model for every link checks
+  every pin and read; a link-side driver acting as generator and fabric carries an independent
+  fault injector (corrupted byte, corrupted tag, header and payload errors under a good CRC,
+  dropped, duplicated, reordered, misrouted and truncated cells, stray bytes), and its own judge
+  of what it sent checks every counter, the lost-cell gaps, the latency statistics (modulo 2^32)
+  and the first-error record; each injected fault must be reported as its class. Every register
+  is also cleared while cells commit; large and future-frame latencies, misroutes onto every
+  link; the counters, the latency statistics and `FRAME_COUNT` taken to saturation and
+  `FRAME_NUM` and the flows across their wrap from deposits; APB writes ended by a reset pulse
+  between two edges.
 - PRBS-31 step (`tests/cases/lib.list`): every step against a bit-serial register, the
   sequence as a power of x modulo the characteristic polynomial and a closed form, on random
   and single-bit registers, chains and the worked values.
-- Port-controller system (`tests/cases/pcsys.list`): 16 `ucs_ipc`, `ucs_fabric16`, 16
-  `ucs_opc` and `ucs_fsgen`, and a 4x4 system of 4 `ucs_ipc`, an original element and 4
-  `ucs_opc`, with a UTOPIA PHY model on every line: every cell from its input PHY to the
-  output PHY its connection names with the translated header and a correct HEC (both computed
-  by the bench), no duplicate, order kept per connection; deliberately bad cells with the
-  I.432 modes; at the end every counter and status of every block read over APB, and cells
-  sent equal to cells delivered plus the named drop counters, port by port. Loads of 25, 50 and
-  100 percent of line rate, uniform, hot-spot and permutation traffic with high-priority
-  cells, CLP discard, retry-limit drops, output back-pressure, per-port line clock phases,
-  random power-up contents, the shortest frame.
+- Port-controller system (`tests/cases/pcsys.list`): 16 `ucs_ipc`, `ucs_fabric16`, 16 `ucs_opc`
+  and `ucs_fsgen`, and a 4x4 system of 4 `ucs_ipc`, an original element and 4 `ucs_opc`, with a
+  UTOPIA PHY model on every line: every cell from its input PHY to the output PHY its connection
+  names with the translated header and a correct HEC (both computed by the bench), no duplicate,
+  order kept per connection; deliberately bad cells with the I.432 modes, unassigned cells with
+  any GFC and PT bits, idle cells and VPI 0 / VCI 0 misses; at the end every counter and status
+  of every block read over APB, and cells sent equal to cells delivered plus the named drop
+  counters, port by port. Loads of 25, 50 and 100 percent of line rate, uniform, hot-spot and
+  permutation traffic with high-priority cells, CLP discard, retry-limit drops, output
+  back-pressure, per-port line clock phases, random power-up contents, the shortest frame.
 - Bring-up system (`tests/cases/bringup.list`): `ucs_fsgen`, `ucs_tgen`, `ucs_fabric16`, a fault
   injector on the output links and `ucs_tchk`: every launch checked as a test cell, every
   cell the fabric delivers and every acknowledgement level predicted by the bench, every
@@ -322,7 +328,7 @@ Companion blocks:
 | port-controller system: high-priority latency, PHY to PHY, worst measured against the bound derived in the bench; a high cell alone on its output | 9,160 ns against 10,308 ns; 870 ns against 922 ns | within the bound | `make test-pcsys` |
 | bring-up system (`ucs_tgen`, `ucs_fabric16`, `ucs_tchk`, `ucs_fsgen`): checker errors without an injected fault; delivered counts against the generator's; injected faults reported as their class | 0; equal; every one (34 runs, 4 deliberate test bugs caught) | 0, equal, every one | `make test-bringup` |
 | bring-up system: latency of equal-priority flows contending at one element, against the traffic checker specification's bound | at most 3 frames, reached at full load | at most m - 1 <= 3 | `make test-bringup` |
-| `ucs_ipc` at 500 MHz (`clk`) and 100 MHz (`line_clk`), after synthesis and floorplan, 3 `fakeram7_256x32` macros: worst setup slack WC / BC per clock, worst hold slack WC / BC | `clk` +460.7 / +711.1 ps, `line_clk` +1,815.5 / +1,917.8 ps; `clk` +47.3 / -2.3 ps (before clock tree synthesis and hold repair), `line_clk` +67.2 / +28.7 ps (9,153 cells) | >= 0 | `make synth-ipc` |
+| `ucs_ipc` at 500 MHz (`clk`) and 100 MHz (`line_clk`), after synthesis and floorplan, 3 `fakeram7_256x32` macros: worst setup slack WC / BC per clock, worst hold slack WC / BC | `clk` +500.1 / +732.4 ps, `line_clk` +1,800.5 / +1,910.6 ps; `clk` +47.3 / -2.3 ps (before clock tree synthesis and hold repair), `line_clk` +67.2 / +28.7 ps (9,087 cells) | >= 0 | `make synth-ipc` |
 | `ucs_opc` at 500 / 100 MHz, after synthesis and floorplan, 1 macro: setup WC / BC on `clk`, on `line_clk`; hold WC / BC on `clk`, on `line_clk` | +395.5 / +688.1 ps, +1,620.0 / +1,831.1 ps; +47.9 / -1.9 ps (before clock tree synthesis and hold repair), +67.2 / +30.8 ps (3,852 cells) | >= 0 | `make synth-opc` |
 | `ucs_tgen` at 500 MHz, 16 links, after synthesis and floorplan: setup WC / BC, hold WC / BC | +334.2 / +656.5 ps, +67.2 / +30.8 ps (87,980 cells) | >= 0 | `make synth-tgen` |
 | `ucs_tchk` at 500 MHz, 16 links, after synthesis and floorplan: setup WC / BC, hold WC / BC | +603.0 / +785.8 ps, +67.2 / +30.8 ps (136,870 cells) | >= 0 | `make synth-tchk` |
@@ -420,16 +426,18 @@ Each line: what, and why.
   the optimised build costs more than their runs would gain; the input port controller block
   bench, the element system bench of the input port controller, the trace block bench and the
   library benches are built optimised. Most of the test time is still builds, not runs.
-- Bench code is written for Verilator's build size: Verilator 5.052 copies a module's
-  functions and tasks, and package functions, into every call site with their constant-bound
-  loops unrolled, so the larger benches keep plan and stimulus builders in classes, reach the
-  APB master through a virtual interface handle, or mark loops `unroll_disable`. Such a mark
-  before a loop that Verilator would not unroll anyway applies to a later loop instead; the
-  bring-up and OPC system benches keep only marks that build, and a mark that lands on
-  another loop changes the generated code, not what the bench does. A bench module that
-  declares a class (the frame start generator benches) is not flattened into the top, and
-  Verilator seeds each random power-up value by its scope: moving such a class changes the
-  power-up contents that a seed gives.
+- Bench code is written for Verilator's build size: Verilator 5.052 copies a module's functions
+  and tasks, and package functions, into every call site with their constant-bound loops
+  unrolled, so the larger benches keep plan and stimulus builders in classes, reach the APB
+  master through a virtual interface handle, or mark loops `unroll_disable`. Such a mark before
+  a loop that Verilator would not unroll anyway applies to a later loop instead; the bring-up
+  and OPC system benches keep only marks that build, and a mark that lands on another loop
+  changes the generated code, not what the bench does. A bench module that declares a class (the
+  frame start generator benches) is not flattened into the top, and Verilator seeds each random
+  power-up value by its scope: moving such a class changes the power-up contents that a seed
+  gives. A `#` delay whose value is known only at run time (Verilator's ZERODLY warning) makes
+  Verilator schedule the design for zero delays and grew the traffic generator bench by a sixth,
+  so the benches' reset-pulse tests count such delays out in 1 ps steps.
 - `ucs_fsgen` and `ucs_trace` are timed after synthesis and floorplan only (ideal clocks, no
   wire parasitics, `rst_n` not yet constrained); neither has been placed and routed.
   `ucs_lnk_tx` and the library cells have not been synthesized on ASAP7; the crossing
@@ -488,12 +496,13 @@ Each line: what, and why.
   blocks are timed before placement only). The IPC bench judges the specification's window
   of either outcome through copies of its model with the reset moved across the window.
 - `ucs_ipc`: strict priority is decided at selection edges (specification, "Offer and strict
-  priority"); with `LAUNCH` 1 to 3 (the 4x4 default is 1) a high cell committed while a low
-  cell is already offered goes out after that low cell's result. `STATUS.LINE_OVF` (line clock
-  faster than the specified ratio) is never set by a test. The crossing is modelled for an
-  ideal simulation; the extra synchronizer edge the library specification allows in silicon is
-  not exercised. The IPC system bench uses one line clock for all ports, one connection table,
-  and no resets.
+  priority"); with `LAUNCH` 1 to 3 (the 4x4 default is 1), and in a frame that starts two or
+  three edges after a `LAUNCH` write lowering it below 4, a high cell committed while a low cell
+  is already offered goes out after that low cell's result. `STATUS.LINE_OVF` (line clock faster
+  than the specified ratio) is never set by a test. The crossing is modelled for an ideal
+  simulation; the extra synchronizer edge the library specification allows in silicon is not
+  exercised. The IPC system bench uses one line clock for all ports, one connection table, and
+  no resets.
 - `ucs_opc`: a line clock at or above clk/2 is outside its specified ratio and not run; the
   receive offset and deployment must not change while the port is enabled. Near a full queue
   the block bench follows the design's level at 1 to 3 percent of takes, since it bounds the
@@ -519,6 +528,33 @@ Each line: what, and why.
   port-controller bench checks losses per port only. The bring-up bench's test-cell decode
   repeats the traffic benches' test-cell package on purpose (an independent computation);
   the four block-level system benches keep their own reporting code.
+- Reset pulses between two edges in the companion checkers: the APB protocol checker's one-edge
+  checks and the asynchronous FIFO checker's Gray-step checks are not judged at the edge after a
+  pulse that no clock edge sampled (the pulse ends the transfer or clears the pointer unseen).
+  The unit checkers that pause with `disable iff` and their pulse guard also drop any check that
+  starts inside the pause, including real activity just after the pulse (found by reasoning and
+  shown on a scratch bench; the APB checker therefore excuses only the consequence at that one
+  edge); the models check those edges. The benches' APB writes ended by such a pulse run with
+  the block idle only, not under traffic; the frame start generator and trace benches (10 ps
+  clock) can place such a pulse in only three ways.
+- `ucs_ipc` checkers: `a_tx_offer_held_in_flight` covers the offer's valid, priority, slot,
+  destination and `cell_new`, not `cell_src` (the transmitter's checker `a_user_hold` covers
+  that). The UTOPIA checker's enable assertions check one direction only: an enable that fails
+  to fall where the cycle model says (a missing back-to-back cell) is caught by the block
+  bench's model, not by an assertion.
+- `ucs_ipc` queue RAM port: the head-word deadline when two selections in a row change the
+  offered cell rests on delineation's entry spacing (specification, "Prefetch and byte
+  schedule"); no test is known to reach that case. The block bench accepts a `QRAM_DATA` read
+  anywhere from `s + 4` to `s + 7` (it does not model the port edge by edge), and its
+  cut-and-read runs each use one setup offset. A `PORT` write completing exactly at a selection
+  edge is not aimed at by a test. The system benches run the unassigned-cell rule in the UNI
+  format only. `a_que_one_user` states an invariant that the grant equations give by
+  construction, and `a_que_port_three_of_four` can fire only with `a_que_read_spacing` or
+  `a_que_write_spacing`. With one slot per queue (`ipc_one`) the `priority` test fails its own
+  delivered count, which assumes room for its bursts, while the design drops cells for a full
+  queue as specified and agrees with the model at every edge: that run is listed as a known
+  failure (`xfail`); the `back_to_back`, `nack_retry` and `enable` tests make the same
+  assumption and are not run there.
 - `ucs_ipc` supports a line clock up to `clk` only (its specification, "Clock crossing and
   clock ratio"). Its block bench compares queue RAM window reads only for words the model knows
   were written (the rest are undefined) and checks their completion edge only against the
