@@ -341,16 +341,6 @@ module ucs_ipc_tb #(
       if (apb_rsp_err === 1'bx) fail("PSLVERR unknown");
       apb_busy = 0;
     end
-  task automatic apb_access(bit is_write, logic [11:0] addr, logic [31:0] wdata,
-                            output logic [31:0] rdata);
-    apb_req_write = is_write;
-    apb_req_addr = addr;
-    apb_req_wdata = wdata;
-    apb_busy = 1;
-    ->apb_go;
-    wait (!apb_busy);
-    rdata = apb_rsp_rdata;
-  endtask
   // A transfer handed to the master without waiting for it: made at the next falling clk edge,
   // so that its setup edge is the rising edge after the next one. apb_finish waits for it.
   function automatic void apb_start(bit is_write, logic [11:0] addr, logic [31:0] wdata);
@@ -363,6 +353,12 @@ module ucs_ipc_tb #(
   endfunction
   task automatic apb_finish();
     wait (!apb_busy);
+  endtask
+  task automatic apb_access(bit is_write, logic [11:0] addr, logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    apb_start(is_write, addr, wdata);
+    apb_finish();
+    rdata = apb_rsp_rdata;
   endtask
   task automatic reg_write(logic [11:0] addr, logic [31:0] value);
     // verilator lint_off UNUSEDSIGNAL
@@ -447,8 +443,9 @@ module ucs_ipc_tb #(
   bit req_rst, req_line, reset_busy = 0;
   longint req_rst_fall, req_rst_low, req_line_fall, req_line_low;
   event reset_go;
-  task automatic reset_pins(bit use_rst, longint rst_fall, longint rst_low, bit use_line,
-                            longint line_fall, longint line_low);
+  // A reset handed to the reset process without waiting for its end; reset_finish waits.
+  function automatic void reset_start(bit use_rst, longint rst_fall, longint rst_low, bit use_line,
+                                      longint line_fall, longint line_low);
     req_rst = use_rst;
     req_rst_fall = rst_fall;
     req_rst_low = rst_low;
@@ -457,7 +454,15 @@ module ucs_ipc_tb #(
     req_line_low = line_low;
     reset_busy = 1;
     ->reset_go;
+  endfunction
+  task automatic reset_finish();
     wait (!reset_busy);
+  endtask
+
+  task automatic reset_pins(bit use_rst, longint rst_fall, longint rst_low, bit use_line,
+                            longint line_fall, longint line_low);
+    reset_start(use_rst, rst_fall, rst_low, use_line, line_fall, line_low);
+    reset_finish();
   endtask
   initial
     forever begin
@@ -1664,22 +1669,6 @@ module ucs_ipc_tb #(
     foreach (edges[k]) if (edges[k] == e) return 1;
     return 0;
   endfunction
-
-  // A reset handed to the reset process without waiting for its end; reset_finish waits.
-  function automatic void reset_start(bit use_rst, longint rst_fall, longint rst_low, bit use_line,
-                                      longint line_fall, longint line_low);
-    req_rst = use_rst;
-    req_rst_fall = rst_fall;
-    req_rst_low = rst_low;
-    req_line = use_line;
-    req_line_fall = line_fall;
-    req_line_low = line_low;
-    reset_busy = 1;
-    ->reset_go;
-  endfunction
-  task automatic reset_finish();
-    wait (!reset_busy);
-  endtask
 
   function automatic void push_unassigned_fields(logic [3:0] gfc, logic [2:0] pt, int gap);
     builder.push_unassigned_fields(gfc, pt);

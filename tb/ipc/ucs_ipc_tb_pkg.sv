@@ -197,17 +197,19 @@ package ucs_ipc_tb_pkg;
     // With clp 1 the idle cell; with clp 0 an unassigned cell with random PT bits and, in the
     // UNI format, random GFC bits.
     function void push_unassigned(bit clp);
-      logic [ 3:0] gfc = hdr_format == 0 ? 4'($urandom) : 4'h0;
-      logic [ 2:0] pt = 3'($urandom);
-      logic [31:0] h = clp ? 32'h0000_0001 : header_of(12'h000, 16'h0000, pt, 1'b0, gfc);
-      cell_words(h, ucs_ipc_hec::hec_of(h));
-      unassigned_sent++;
+      logic [3:0] gfc = hdr_format == 0 ? 4'($urandom) : 4'h0;
+      logic [2:0] pt = 3'($urandom);
+      if (clp) begin
+        push_header(32'h0000_0001);
+        unassigned_sent++;
+      end else begin
+        push_unassigned_fields(gfc, pt);
+      end
     endfunction
 
     // An unassigned cell with the given GFC (UNI only) and PT bits.
     function void push_unassigned_fields(logic [3:0] gfc, logic [2:0] pt);
-      logic [31:0] h = header_of(12'h000, 16'h0000, pt, 1'b0, gfc);
-      cell_words(h, ucs_ipc_hec::hec_of(h));
+      push_header(header_of(12'h000, 16'h0000, pt, 1'b0, gfc));
       unassigned_sent++;
     endfunction
 
