@@ -1903,6 +1903,127 @@ module ucs_ipc_tb #(
     if (!deploy) require(CV_CUT);
   endtask
 
+  // Source ports across a pop (specification, "Transmitter settings"): two cells of one queue
+  // back to back, the first refused and held while PORT is written, then popped by its result
+  // while the second waits, so that the second is first offered at the edge of that pop; the
+  // second's first send is refused and it is resent. High cells delivered, low cells delivered
+  // with the high queue empty, high cells with the first dropped at a retry limit of 8. Every
+  // send of a cell carries the port that stood at its first offer, computed from the PORT
+  // values written and the first-offer edges, read from the tags on the link.
+  longint pop_first_offer[int], pop_edge_of[int];  // by cell number: the model's edges
+  longint pop_write_edge[$];
+  logic [3:0] pop_write_port[$];
+
+  function automatic int pop_cell_number(qcell_t queued);
+    return int'({queued.payload[0], queued.payload[1]});
+  endfunction
+
+  function automatic logic [3:0] pop_port_at(longint offer_edge);
+    logic [3:0] port = pop_write_port[0];
+    foreach (pop_write_edge[k]) if (pop_write_edge[k] < offer_edge) port = pop_write_port[k];
+    return port;
+  endfunction
+
+  // One edge on, the offer and pop of the edge the model has just taken recorded.
+  task automatic pop_step(bit prio);
+    past_negedge();
+    if (model.offer_valid && !pop_first_offer.exists(pop_cell_number(model.offer_cell)))
+      pop_first_offer[pop_cell_number(model.offer_cell)] = model.edge_no;
+    if (model.popped_hi || model.popped_lo)
+      pop_edge_of[pop_cell_number(model.flight_cell)] = model.edge_no;
+    if (!prio && model.q_hi.size() != 0) fail("port_pop: a high cell in the low cells' phase");
+  endtask
+
+  task automatic pop_phase(bit prio, bit by_drop);
+    int first_no = builder.cells_sent, second_no = builder.cells_sent + 1;
+    int writes, sends_first = 0, sends_second = 0;
+    longint pop_first = -1;
+    string what = $sformatf(
+        "port_pop: %s cells %0d and %0d", prio ? "high" : "low", first_no, second_no
+    );
+    ack_pat.mode = ACK_NEVER;
+    ack_level = 0;
+    push_hit(int'(prio), 0, 0);
+    push_hit(int'(prio), 0, 0);
+    // the first refused and held, the second queued behind it: PORT written
+    while (!model.held_retry || (prio ? model.q_hi.size() : model.q_lo.size()) != 2) pop_step(prio);
+    writes = model.ctrl_write_edges.size();
+    apb_start(1'b1, RegCtrl, {24'h0, port_now + 4'h1, 1'b0, deploy, 1'b1, 1'b1});
+    while (apb_busy || model.ctrl_write_edges.size() == writes) pop_step(prio);
+    port_now = port_now + 4'h1;
+    pop_write_edge.push_back(model.ctrl_write_edges[$]);
+    pop_write_port.push_back(port_now);
+    if (by_drop) begin
+      while (!pop_edge_of.exists(first_no)) pop_step(prio);
+    end else begin
+      // the first refused once more, then delivered: the frame after its next launch acknowledges
+      int launches = model.launch_edges.size();
+      while (model.launch_edges.size() == launches) pop_step(prio);
+      ack_pat.mode = ACK_ALWAYS;
+      while (model.launch_edges.size() == launches + 1) pop_step(prio);
+      ack_pat.mode = ACK_NEVER;
+    end
+    // the second's first send refused, its resend acknowledged
+    while (!pop_first_offer.exists(second_no)) pop_step(prio);
+    while (model.launch_edges[$] <= pop_first_offer[second_no]) pop_step(prio);
+    ack_pat.mode = ACK_ALWAYS;
+    wait_drain();
+    foreach (link_cells_kept[k]) begin
+      int cell_no = int'({link_cells_kept[k].data[4], link_cells_kept[k].data[5]});
+      if (cell_no == first_no) sends_first++;
+      if (cell_no == second_no) sends_second++;
+    end
+    if (pop_edge_of.exists(first_no)) pop_first = pop_edge_of[first_no];
+    if (pop_first < 0 || pop_first_offer[second_no] != pop_first ||
+        pop_write_edge[$] <= pop_first_offer[first_no] || pop_write_edge[$] >= pop_first)
+      fail($sformatf(
+           "%s: first offers at %0d and %0d, PORT written at %0d, pop of %0d at %0d",
+           what,
+           pop_first_offer[first_no],
+           pop_first_offer[second_no],
+           pop_write_edge[$],
+           first_no,
+           pop_first
+           ));
+    if (sends_first < (by_drop ? 9 : 2) || sends_second < 2)
+      fail($sformatf("%s: %0d and %0d sends on the link", what, sends_first, sends_second));
+  endtask
+
+  task automatic t_port_pop();
+    keep_link_cells = 1;
+    port_now = 4'(seed % 16);
+    pop_write_edge.push_back(-1);
+    pop_write_port.push_back(port_now);
+    pop_phase(1'b1, 1'b0);
+    pop_phase(1'b0, 1'b0);
+    reg_write(RegRetryLimit, 8);
+    pop_phase(1'b1, 1'b1);
+    reg_write(RegRetryLimit, 0);
+    final_reads();
+    foreach (link_cells_kept[k]) begin
+      int cell_no = int'({link_cells_kept[k].data[4], link_cells_kept[k].data[5]});
+      int src = int'(link_cells_kept[k].tag[5:2]), expected;
+      if (!pop_first_offer.exists(cell_no)) begin
+        fail($sformatf("port_pop: link cell %0d with number %0d never offered", k, cell_no));
+        continue;
+      end
+      expected = int'(pop_port_at(pop_first_offer[cell_no]));
+      if (src != expected)
+        fail($sformatf(
+             "port_pop: cell %0d sent with source port %0d, first offered with %0d",
+             cell_no,
+             src,
+             expected
+             ));
+    end
+    foreach (pop_first_offer[cell_no])
+      if (edge_in(pop_write_edge, pop_first_offer[cell_no]))
+        fail($sformatf("port_pop: a PORT write completed at the first offer of cell %0d", cell_no));
+    require(CV_RETRIES);
+    require(CV_DELIVERED);
+    require(CV_RETRY_DROPS);
+  endtask
+
   // A queue RAM read after a cut, LAUNCH 1 (the 4x4 element, every acknowledgement positive):
   // cells arrive back to back; for a launch with routing byte at ta, a frame start at an edge
   // W = ta + 4j - 3 (j >= 3) at which the writer writes a data word while the ring read of
@@ -2458,6 +2579,7 @@ module ucs_ipc_tb #(
         "unassigned_gfc_pt",
         "port_hold",
         "port_corners",
+        "port_pop",
         "qram_cut_resend",
         "qram_cut_replace",
         "qram_cut_replace_late",
@@ -2643,6 +2765,13 @@ module ucs_ipc_tb #(
     @(tests_go);
     if (test_name == "port_corners") begin
       t_port_corners();
+      test_ended = 1;
+    end
+  end
+  initial begin
+    @(tests_go);
+    if (test_name == "port_pop") begin
+      t_port_pop();
       test_ended = 1;
     end
   end
