@@ -2024,6 +2024,234 @@ module ucs_ipc_tb #(
     require(CV_RETRY_DROPS);
   endtask
 
+  // A cell of the given priority on a valid connection; returns its number.
+  function automatic int push_prio_cell(bit want_prio);
+    int index = valid_index(int'(want_prio));
+    int number = builder.cells_sent;
+    if (!builder.conns[index].valid || builder.conns[index].prio != want_prio)
+      fail($sformatf("port_enable: no valid connection of priority %0d", want_prio));
+    push_conn_cell(index, 0, 0);
+    return number;
+  endfunction
+
+  // A CTRL write, and the first edge from its start at which the model holds an offer, with the
+  // number of the offered cell; the test calls it while nothing is offered.
+  task automatic ctrl_write_offer(logic [31:0] value, output longint offer_edge,
+                                  output int offer_no);
+    apb_start(1'b1, RegCtrl, value);
+    while (!model.offer_valid) past_negedge();
+    offer_edge = model.edge_no;
+    offer_no   = int'({model.offer_cell.payload[0], model.offer_cell.payload[1]});
+    apb_finish();
+  endtask
+
+  // Cells wait in both queues, never offered, while CTRL.ENABLE is clear: they arrived behind a
+  // refused high cell, and ENABLE was cleared during that cell's delivered launch. One CTRL
+  // write sets ENABLE and changes PORT: the waiting head is offered at the edge after the
+  // write's completion with the new port and keeps it in every resend; the first high and the
+  // first low cell are each refused and resent (with one high slot the first offer is the low
+  // head's). Then ENABLE cleared while a high cell is held, with cells queued behind it, and set
+  // again with another PORT in one write: the held cell keeps its first port, the cells first
+  // offered after the write take the new one. With the reset settings also a high cell
+  // committed at a frame start while a retried low cell of an older port is offered: it takes
+  // the low cell's place at t0 + 1 with the port of that edge and is resent (specification,
+  // "Transmitter settings" and "Offer and strict priority"). The expected ports follow from the
+  // PORT values written and the order of first offers; the tags on the link are read by the
+  // cell number in the payload.
+  task automatic t_port_enable();
+    int n_hi = HI_SLOTS < 3 ? HI_SLOTS : 3, n_lo = LO_SLOTS < 3 ? LO_SLOTS : 3;
+    int hi_lead, hi_first = -1, lo_first = -1, hi_held = -1, lo_held = -1, hi_late = -1, first_no;
+    int offer_no, delivered, sends[int], waiting[$], resent[$];
+    longint offer_edge, w_edge, ta, commit_edge = -1;
+    keep_link_cells = 1;
+    port_now = 4'(seed % 16);
+    // a high cell refused while the other cells arrive behind it (no low head is offered while
+    // the high queue holds a cell)
+    ack_pat.mode = ACK_NEVER;
+    ack_level = 0;
+    hi_lead = push_prio_cell(1'b1);
+    port_of_cell[hi_lead] = int'(port_now);
+    wait_launches(1);
+    for (int k = 0; k < n_hi - 1 || k < n_lo; k++) begin
+      if (k < n_lo) waiting.push_back(push_prio_cell(1'b0));
+      if (k == 0) lo_first = waiting[$];
+      if (k < n_hi - 1) waiting.push_back(push_prio_cell(1'b1));
+      if (k == 0 && n_hi > 1) hi_first = waiting[$];
+    end
+    first_no = n_hi > 1 ? hi_first : lo_first;
+    wait_line_idle();
+    if (model.q_hi.size() != n_hi || model.q_lo.size() != n_lo)
+      fail($sformatf(
+           "port_enable: fills %0d and %0d, expected %0d and %0d",
+           model.q_hi.size(),
+           model.q_lo.size(),
+           n_hi,
+           n_lo
+           ));
+    // the launch after the next one delivers it; ENABLE cleared while that launch is in flight
+    wait_launches(1);
+    ack_pat.mode = ACK_ALWAYS;
+    delivered = int'(model.regs.cnt[CntDelivered]);
+    wait_launches(1);
+    ta = model.launch_edges[$];
+    ack_pat.mode = ACK_NEVER;
+    write_port(port_now, 1'b0);
+    w_edge = model.ctrl_write_edges[$];
+    wait_clk(3 * frame_len);
+    if (!model.in_flight && model.regs.cnt[CntDelivered] == delivered + 1 && w_edge > ta &&
+        model.q_hi.size() == n_hi - 1 && model.q_lo.size() == n_lo && !model.offer_valid) begin
+      if (model.q_hi.size() > 0 && model.q_hi[0].src_taken) fail("port_enable: high head offered");
+      if (model.q_lo[0].src_taken) fail("port_enable: low head offered");
+    end else begin
+      fail($sformatf(
+           "port_enable: ENABLE clear at %0d, launch at %0d: %0d delivered, fills %0d and %0d",
+           w_edge,
+           ta,
+           int'(model.regs.cnt[CntDelivered]) - delivered,
+           model.q_hi.size(),
+           model.q_lo.size()
+           ));
+    end
+    // ENABLE set and PORT changed in one write: every waiting cell is first offered after it
+    port_now = port_now + 4'h5;
+    ctrl_write_offer({24'h0, port_now, 1'b0, deploy, 1'b1, 1'b1}, offer_edge, offer_no);
+    w_edge = model.ctrl_write_edges[$];
+    if (offer_edge != w_edge + 1 || offer_no != first_no)
+      fail($sformatf(
+           "port_enable: first offer at edge %0d of cell %0d, expected at %0d of cell %0d",
+           offer_edge,
+           offer_no,
+           w_edge + 1,
+           first_no
+           ));
+    foreach (waiting[k]) port_of_cell[waiting[k]] = int'(port_now);
+    // the first offered cell refused twice, then the other high cells delivered and the first
+    // low cell refused twice; each frame's level is drawn at its frame start, before its launch
+    wait_launches(2);
+    ack_pat.mode = ACK_ALWAYS;
+    if (n_hi > 1) begin
+      wait_launches(n_hi - 1);
+      ack_pat.mode = ACK_NEVER;
+      wait_launches(2);
+      ack_pat.mode = ACK_ALWAYS;
+    end
+    wait_drain();
+    // ENABLE cleared while a high cell is held, the cells behind it queued
+    ack_pat.mode = ACK_NEVER;
+    ack_level = 0;
+    hi_held = push_prio_cell(1'b1);
+    port_of_cell[hi_held] = int'(port_now);
+    wait_launches(1);
+    waiting.delete();
+    for (int k = 0; k < n_hi - 1 || k < n_lo; k++) begin
+      if (k < n_lo) waiting.push_back(push_prio_cell(1'b0));
+      if (k < n_hi - 1) waiting.push_back(push_prio_cell(1'b1));
+    end
+    wait_line_idle();
+    write_port(port_now, 1'b0);
+    wait_clk(3 * frame_len);
+    if (model.q_hi.size() != n_hi || model.q_lo.size() != n_lo || model.offer_valid ||
+        model.in_flight)
+      fail($sformatf(
+           "port_enable: fills %0d and %0d, offer %0d with ENABLE clear again",
+           model.q_hi.size(),
+           model.q_lo.size(),
+           model.offer_valid
+           ));
+    // set again with another PORT: the held cell keeps its port, the others take the new one
+    port_now = port_now + 4'h3;
+    ctrl_write_offer({24'h0, port_now, 1'b0, deploy, 1'b1, 1'b1}, offer_edge, offer_no);
+    w_edge = model.ctrl_write_edges[$];
+    if (offer_edge != w_edge + 1 || offer_no != hi_held)
+      fail($sformatf(
+           "port_enable: offer after ENABLE at edge %0d of cell %0d, expected at %0d of cell %0d",
+           offer_edge,
+           offer_no,
+           w_edge + 1,
+           hi_held
+           ));
+    foreach (waiting[k]) port_of_cell[waiting[k]] = int'(port_now);
+    wait_launches(1);
+    ack_pat.mode = ACK_ALWAYS;
+    wait_drain();
+    // Reset settings (LAUNCH 6): a low cell refused and offered again, no frame start while it
+    // waits, PORT written; a high cell committed at edge J, where a frame start is placed (the
+    // model knows J from the cell's last entry, JudgeLatency edges ahead): the selection at
+    // J + 1 replaces the low cell by the high one with the port of J + 1
+    if (deploy) begin
+      ack_pat.mode = ACK_NEVER;
+      ack_level = 0;
+      lo_held = push_prio_cell(1'b0);
+      port_of_cell[lo_held] = int'(port_now);
+      wait_launches(1);
+      frames_on = 0;
+      while (!model.held_retry || !model.offer_valid || model.in_flight) past_negedge();
+      write_port(port_now + 4'h6, 1'b1);
+      hi_late = push_prio_cell(1'b1);
+      port_of_cell[hi_late] = int'(port_now);
+      while (commit_edge < 0) begin
+        past_negedge();
+        foreach (model.pipe[k])
+        if (model.pipe[k].kind == EN_END || model.pipe[k].with_end)
+          commit_edge = model.pipe[k].j_edge;
+      end
+      if (commit_edge <= model.edge_no + 1)
+        fail($sformatf(
+             "port_enable: commit edge %0d known only at edge %0d", commit_edge, model.edge_no));
+      fs_plan.push_back(commit_edge);
+      to_next_fs = 4 * frame_len;
+      frames_on  = 1;
+      to_edge(commit_edge + 2);
+      if (!edge_in(
+              model.commit_edges, commit_edge
+          ) || !edge_in(
+              model.fs_edges, commit_edge
+          ) || !edge_in(
+              model.new_offer_edges, commit_edge + 1
+          ) || model.q_hi.size() != 1)
+        fail($sformatf(
+             "port_enable: no high commit and frame start at %0d with a new offer at %0d",
+             commit_edge,
+             commit_edge + 1
+             ));
+      wait_launches(2);
+      ack_pat.mode = ACK_ALWAYS;
+      wait_drain();
+    end
+    final_reads();
+    foreach (link_cells_kept[k]) begin
+      int cell_no = int'({link_cells_kept[k].data[4], link_cells_kept[k].data[5]});
+      int src = int'(link_cells_kept[k].tag[5:2]);
+      if (!port_of_cell.exists(cell_no)) begin
+        fail($sformatf("port_enable: link cell %0d with unknown number %0d", k, cell_no));
+        continue;
+      end
+      sends[cell_no] = sends.exists(cell_no) ? sends[cell_no] + 1 : 1;
+      if (src != port_of_cell[cell_no])
+        fail($sformatf(
+             "port_enable: cell %0d sent with source port %0d, first offered with %0d",
+             cell_no,
+             src,
+             port_of_cell[cell_no]
+             ));
+    end
+    foreach (port_of_cell[cell_no])
+      if (!sends.exists(cell_no))
+        fail($sformatf("port_enable: cell %0d never sent whole", cell_no));
+    // the scenario: the first high and low cells, the held high cell and the replacing high
+    // cell were each resent
+    resent = '{first_no, lo_first, hi_held};
+    if (deploy) resent.push_back(hi_late);
+    foreach (resent[k])
+      if (sends.exists(resent[k]) && sends[resent[k]] < 2)
+        fail($sformatf(
+             "port_enable: cell %0d sent %0d times, expected a resend", resent[k], sends[resent[k]]
+             ));
+    require(CV_RETRIES);
+    require(CV_DELIVERED);
+    if (deploy) require(CV_REPLACEMENT);
+  endtask
+
   // A queue RAM read after a cut, LAUNCH 1 (the 4x4 element, every acknowledgement positive):
   // cells arrive back to back; for a launch with routing byte at ta, a frame start at an edge
   // W = ta + 4j - 3 (j >= 3) at which the writer writes a data word while the ring read of
@@ -2580,6 +2808,7 @@ module ucs_ipc_tb #(
         "port_hold",
         "port_corners",
         "port_pop",
+        "port_enable",
         "qram_cut_resend",
         "qram_cut_replace",
         "qram_cut_replace_late",
@@ -2772,6 +3001,13 @@ module ucs_ipc_tb #(
     @(tests_go);
     if (test_name == "port_pop") begin
       t_port_pop();
+      test_ended = 1;
+    end
+  end
+  initial begin
+    @(tests_go);
+    if (test_name == "port_enable") begin
+      t_port_enable();
       test_ended = 1;
     end
   end
