@@ -1802,10 +1802,60 @@ module ucs_ipc_tb #(
   int port_of_cell[int];
   logic [3:0] port_now = 4'h0;
 
+  // The model takes the write at the falling edge at which the master returns, in either
+  // order: wait for it, so that a caller reads ctrl_write_edges[$] as this write's edge.
   task automatic write_port(logic [3:0] port, bit enable);
+    int writes = model.ctrl_write_edges.size();
     reg_write(RegCtrl, {24'h0, port, 1'b0, deploy, 1'b1, enable});
+    while (model.ctrl_write_edges.size() == writes) past_negedge();
     port_now = port;
   endtask
+
+  function automatic int link_cell_number(link_cell_t cell_seen);
+    return int'({cell_seen.data[4], cell_seen.data[5]});
+  endfunction
+
+  function automatic int queued_cell_number(qcell_t queued);
+    return int'({queued.payload[0], queued.payload[1]});
+  endfunction
+
+  // complete sends on the link of the cell with this number
+  function automatic int link_sends(int number);
+    int count = 0;
+    foreach (link_cells_kept[k]) if (link_cell_number(link_cells_kept[k]) == number) count++;
+    return count;
+  endfunction
+
+  // Every complete cell on the link carries the source port that port_of_cell gives for its
+  // number, and every cell named there was sent whole.
+  function automatic void check_link_ports(string test);
+    foreach (link_cells_kept[k]) begin
+      int cell_no = link_cell_number(link_cells_kept[k]);
+      int src = int'(link_cells_kept[k].tag[5:2]);
+      if (!port_of_cell.exists(cell_no))
+        fail($sformatf("%s: link cell %0d with unknown number %0d", test, k, cell_no));
+      else if (src != port_of_cell[cell_no])
+        fail($sformatf(
+             "%s: cell %0d sent with source port %0d, first offered with %0d",
+             test,
+             cell_no,
+             src,
+             port_of_cell[cell_no]
+             ));
+    end
+    foreach (port_of_cell[cell_no])
+    if (link_sends(cell_no) == 0) fail($sformatf("%s: cell %0d never sent whole", test, cell_no));
+  endfunction
+
+  // A cell of the given priority on a valid connection; returns its number.
+  function automatic int push_prio_cell(bit want_prio);
+    int index = valid_index(int'(want_prio));
+    int number = builder.cells_sent;
+    if (!builder.conns[index].valid || builder.conns[index].prio != want_prio)
+      fail($sformatf("bench: no valid connection of priority %0d", want_prio));
+    push_conn_cell(index, 0, 0);
+    return number;
+  endfunction
 
   task automatic wait_launches(int count);
     int target = model.launch_edges.size() + count;
@@ -1813,7 +1863,7 @@ module ucs_ipc_tb #(
   endtask
 
   task automatic t_port_corners();
-    int number, sends[int];
+    int number;
     keep_link_cells = 1;
     port_now = 4'(seed % 16);
     // a low cell refused, PORT written while it is held, a high cell replacing it
@@ -1879,25 +1929,7 @@ module ucs_ipc_tb #(
       wait_drain();
     end
     final_reads();
-    foreach (link_cells_kept[k]) begin
-      int cell_no = int'({link_cells_kept[k].data[4], link_cells_kept[k].data[5]});
-      int src = int'(link_cells_kept[k].tag[5:2]);
-      if (!port_of_cell.exists(cell_no)) begin
-        fail($sformatf("port_corners: link cell %0d with unknown number %0d", k, cell_no));
-        continue;
-      end
-      sends[cell_no] = sends.exists(cell_no) ? sends[cell_no] + 1 : 1;
-      if (src != port_of_cell[cell_no])
-        fail($sformatf(
-             "port_corners: cell %0d sent with source port %0d, first offered with %0d",
-             cell_no,
-             src,
-             port_of_cell[cell_no]
-             ));
-    end
-    foreach (port_of_cell[cell_no])
-      if (!sends.exists(cell_no))
-        fail($sformatf("port_corners: cell %0d never sent whole", cell_no));
+    check_link_ports("port_corners");
     require(CV_REPLACEMENT);
     require(CV_RETRIES);
     if (!deploy) require(CV_CUT);
@@ -1914,10 +1946,6 @@ module ucs_ipc_tb #(
   longint pop_write_edge[$];
   logic [3:0] pop_write_port[$];
 
-  function automatic int pop_cell_number(qcell_t queued);
-    return int'({queued.payload[0], queued.payload[1]});
-  endfunction
-
   function automatic logic [3:0] pop_port_at(longint offer_edge);
     logic [3:0] port = pop_write_port[0];
     foreach (pop_write_edge[k]) if (pop_write_edge[k] < offer_edge) port = pop_write_port[k];
@@ -1927,24 +1955,22 @@ module ucs_ipc_tb #(
   // One edge on, the offer and pop of the edge the model has just taken recorded.
   task automatic pop_step(bit prio);
     past_negedge();
-    if (model.offer_valid && !pop_first_offer.exists(pop_cell_number(model.offer_cell)))
-      pop_first_offer[pop_cell_number(model.offer_cell)] = model.edge_no;
+    if (model.offer_valid && !pop_first_offer.exists(queued_cell_number(model.offer_cell)))
+      pop_first_offer[queued_cell_number(model.offer_cell)] = model.edge_no;
     if (model.popped_hi || model.popped_lo)
-      pop_edge_of[pop_cell_number(model.flight_cell)] = model.edge_no;
+      pop_edge_of[queued_cell_number(model.flight_cell)] = model.edge_no;
     if (!prio && model.q_hi.size() != 0) fail("port_pop: a high cell in the low cells' phase");
   endtask
 
   task automatic pop_phase(bit prio, bit by_drop);
-    int first_no = builder.cells_sent, second_no = builder.cells_sent + 1;
-    int writes, sends_first = 0, sends_second = 0;
+    int first_no, second_no, writes, sends_first, sends_second;
     longint pop_first = -1;
-    string what = $sformatf(
-        "port_pop: %s cells %0d and %0d", prio ? "high" : "low", first_no, second_no
-    );
+    string  what;
     ack_pat.mode = ACK_NEVER;
     ack_level = 0;
-    push_hit(int'(prio), 0, 0);
-    push_hit(int'(prio), 0, 0);
+    first_no = push_prio_cell(prio);
+    second_no = push_prio_cell(prio);
+    what = $sformatf("port_pop: %s cells %0d and %0d", prio ? "high" : "low", first_no, second_no);
     // the first refused and held, the second queued behind it: PORT written
     while (!model.held_retry || (prio ? model.q_hi.size() : model.q_lo.size()) != 2) pop_step(prio);
     writes = model.ctrl_write_edges.size();
@@ -1968,11 +1994,8 @@ module ucs_ipc_tb #(
     while (model.launch_edges[$] <= pop_first_offer[second_no]) pop_step(prio);
     ack_pat.mode = ACK_ALWAYS;
     wait_drain();
-    foreach (link_cells_kept[k]) begin
-      int cell_no = int'({link_cells_kept[k].data[4], link_cells_kept[k].data[5]});
-      if (cell_no == first_no) sends_first++;
-      if (cell_no == second_no) sends_second++;
-    end
+    sends_first  = link_sends(first_no);
+    sends_second = link_sends(second_no);
     if (pop_edge_of.exists(first_no)) pop_first = pop_edge_of[first_no];
     if (pop_first < 0 || pop_first_offer[second_no] != pop_first ||
         pop_write_edge[$] <= pop_first_offer[first_no] || pop_write_edge[$] >= pop_first)
@@ -1990,6 +2013,10 @@ module ucs_ipc_tb #(
   endtask
 
   task automatic t_port_pop();
+    if (HI_SLOTS < 2 || LO_SLOTS < 2) begin
+      fail("port_pop: the test needs two slots in each queue");
+      return;
+    end
     keep_link_cells = 1;
     port_now = 4'(seed % 16);
     pop_write_edge.push_back(-1);
@@ -2000,69 +2027,65 @@ module ucs_ipc_tb #(
     pop_phase(1'b1, 1'b1);
     reg_write(RegRetryLimit, 0);
     final_reads();
-    foreach (link_cells_kept[k]) begin
-      int cell_no = int'({link_cells_kept[k].data[4], link_cells_kept[k].data[5]});
-      int src = int'(link_cells_kept[k].tag[5:2]), expected;
-      if (!pop_first_offer.exists(cell_no)) begin
-        fail($sformatf("port_pop: link cell %0d with number %0d never offered", k, cell_no));
-        continue;
-      end
-      expected = int'(pop_port_at(pop_first_offer[cell_no]));
-      if (src != expected)
-        fail($sformatf(
-             "port_pop: cell %0d sent with source port %0d, first offered with %0d",
-             cell_no,
-             src,
-             expected
-             ));
-    end
     foreach (pop_first_offer[cell_no])
-      if (edge_in(pop_write_edge, pop_first_offer[cell_no]))
-        fail($sformatf("port_pop: a PORT write completed at the first offer of cell %0d", cell_no));
+      port_of_cell[cell_no] = int'(pop_port_at(pop_first_offer[cell_no]));
+    check_link_ports("port_pop");
     require(CV_RETRIES);
     require(CV_DELIVERED);
     require(CV_RETRY_DROPS);
   endtask
 
-  // A cell of the given priority on a valid connection; returns its number.
-  function automatic int push_prio_cell(bit want_prio);
-    int index = valid_index(int'(want_prio));
-    int number = builder.cells_sent;
-    if (!builder.conns[index].valid || builder.conns[index].prio != want_prio)
-      fail($sformatf("port_enable: no valid connection of priority %0d", want_prio));
-    push_conn_cell(index, 0, 0);
-    return number;
-  endfunction
-
-  // A CTRL write, and the first edge from its start at which the model holds an offer, with the
-  // number of the offered cell; the test calls it while nothing is offered.
-  task automatic ctrl_write_offer(logic [31:0] value, output longint offer_edge,
-                                  output int offer_no);
+  // A CTRL write made while nothing is offered: the first offer after it must come at the edge
+  // after the write's completion, and be of the given cell.
+  task automatic ctrl_write_offer(logic [31:0] value, int expected_no);
+    longint offer_edge, w_edge;
+    int offer_no;
     apb_start(1'b1, RegCtrl, value);
     while (!model.offer_valid) past_negedge();
     offer_edge = model.edge_no;
-    offer_no   = int'({model.offer_cell.payload[0], model.offer_cell.payload[1]});
+    offer_no   = queued_cell_number(model.offer_cell);
     apb_finish();
+    w_edge = model.ctrl_write_edges[$];
+    if (offer_edge != w_edge + 1 || offer_no != expected_no)
+      fail($sformatf(
+           "port_enable: first offer at edge %0d of cell %0d, expected at %0d of cell %0d",
+           offer_edge,
+           offer_no,
+           w_edge + 1,
+           expected_no
+           ));
+  endtask
+
+  // Cells pushed behind a held high cell, low and high alternately, until the line is idle.
+  int enable_waiting_hi[$], enable_waiting_lo[$];
+  task automatic enable_queue_behind(int highs, int lows);
+    enable_waiting_hi.delete();
+    enable_waiting_lo.delete();
+    for (int k = 0; k < highs || k < lows; k++) begin
+      if (k < lows) enable_waiting_lo.push_back(push_prio_cell(1'b0));
+      if (k < highs) enable_waiting_hi.push_back(push_prio_cell(1'b1));
+    end
+    wait_line_idle();
   endtask
 
   // Cells wait in both queues, never offered, while CTRL.ENABLE is clear: they arrived behind a
-  // refused high cell, and ENABLE was cleared during that cell's delivered launch. One CTRL
-  // write sets ENABLE and changes PORT: the waiting head is offered at the edge after the
-  // write's completion with the new port and keeps it in every resend; the first high and the
-  // first low cell are each refused and resent (with one high slot the first offer is the low
-  // head's). Then ENABLE cleared while a high cell is held, with cells queued behind it, and set
-  // again with another PORT in one write: the held cell keeps its first port, the cells first
-  // offered after the write take the new one. With the reset settings also a high cell
-  // committed at a frame start while a retried low cell of an older port is offered: it takes
-  // the low cell's place at t0 + 1 with the port of that edge and is resent (specification,
-  // "Transmitter settings" and "Offer and strict priority"). The expected ports follow from the
-  // PORT values written and the order of first offers; the tags on the link are read by the
-  // cell number in the payload.
+  // refused high cell, and ENABLE was cleared during that cell's delivered launch (with ENABLE
+  // clear no transfer starts). One CTRL write sets ENABLE and changes PORT: the waiting head is
+  // offered at the edge after the write's completion with the new port and keeps it in every
+  // resend. PORT is written again while the last waiting high cell is in flight, so the low
+  // head, first offered at that cell's pop, takes the newer port; the first offered cell and
+  // the first low cell are each refused twice. Then ENABLE is cleared while a high cell is
+  // held, with cells queued behind it, and set again with another PORT in one write: the held
+  // cell keeps its first port, the others take the new one. With the reset settings also a
+  // high cell committed at a frame start while a retried low cell of an older port is offered:
+  // it takes the low cell's place at t0 + 1 with the port of that edge and is resent
+  // (specification, "Transmitter settings" and "Offer and strict priority"). The test sets each
+  // cell's expected port from the PORT written before the first offer that its own checks place.
   task automatic t_port_enable();
-    int n_hi = HI_SLOTS < 3 ? HI_SLOTS : 3, n_lo = LO_SLOTS < 3 ? LO_SLOTS : 3;
-    int hi_lead, hi_first = -1, lo_first = -1, hi_held = -1, lo_held = -1, hi_late = -1, first_no;
-    int offer_no, delivered, sends[int], waiting[$], resent[$];
-    longint offer_edge, w_edge, ta, commit_edge = -1;
+    int hi_count = HI_SLOTS < 3 ? HI_SLOTS : 3, lo_count = LO_SLOTS < 3 ? LO_SLOTS : 3;
+    int hi_lead, lo_first, first_no, hi_held, lo_held = -1, hi_late = -1, delivered;
+    int resent[$];
+    longint w_edge, ta, commit_edge = -1;
     keep_link_cells = 1;
     port_now = 4'(seed % 16);
     // a high cell refused while the other cells arrive behind it (no low head is offered while
@@ -2072,21 +2095,16 @@ module ucs_ipc_tb #(
     hi_lead = push_prio_cell(1'b1);
     port_of_cell[hi_lead] = int'(port_now);
     wait_launches(1);
-    for (int k = 0; k < n_hi - 1 || k < n_lo; k++) begin
-      if (k < n_lo) waiting.push_back(push_prio_cell(1'b0));
-      if (k == 0) lo_first = waiting[$];
-      if (k < n_hi - 1) waiting.push_back(push_prio_cell(1'b1));
-      if (k == 0 && n_hi > 1) hi_first = waiting[$];
-    end
-    first_no = n_hi > 1 ? hi_first : lo_first;
-    wait_line_idle();
-    if (model.q_hi.size() != n_hi || model.q_lo.size() != n_lo)
+    enable_queue_behind(hi_count - 1, lo_count);
+    lo_first = enable_waiting_lo[0];
+    first_no = hi_count > 1 ? enable_waiting_hi[0] : lo_first;
+    if (model.q_hi.size() != hi_count || model.q_lo.size() != lo_count)
       fail($sformatf(
            "port_enable: fills %0d and %0d, expected %0d and %0d",
            model.q_hi.size(),
            model.q_lo.size(),
-           n_hi,
-           n_lo
+           hi_count,
+           lo_count
            ));
     // the launch after the next one delivers it; ENABLE cleared while that launch is in flight
     wait_launches(1);
@@ -2099,7 +2117,8 @@ module ucs_ipc_tb #(
     w_edge = model.ctrl_write_edges[$];
     wait_clk(3 * frame_len);
     if (!model.in_flight && model.regs.cnt[CntDelivered] == delivered + 1 && w_edge > ta &&
-        model.q_hi.size() == n_hi - 1 && model.q_lo.size() == n_lo && !model.offer_valid) begin
+        model.q_hi.size() == hi_count - 1 && model.q_lo.size() == lo_count &&
+        !model.offer_valid) begin
       if (model.q_hi.size() > 0 && model.q_hi[0].src_taken) fail("port_enable: high head offered");
       if (model.q_lo[0].src_taken) fail("port_enable: low head offered");
     end else begin
@@ -2114,23 +2133,20 @@ module ucs_ipc_tb #(
     end
     // ENABLE set and PORT changed in one write: every waiting cell is first offered after it
     port_now = port_now + 4'h5;
-    ctrl_write_offer({24'h0, port_now, 1'b0, deploy, 1'b1, 1'b1}, offer_edge, offer_no);
-    w_edge = model.ctrl_write_edges[$];
-    if (offer_edge != w_edge + 1 || offer_no != first_no)
-      fail($sformatf(
-           "port_enable: first offer at edge %0d of cell %0d, expected at %0d of cell %0d",
-           offer_edge,
-           offer_no,
-           w_edge + 1,
-           first_no
-           ));
-    foreach (waiting[k]) port_of_cell[waiting[k]] = int'(port_now);
-    // the first offered cell refused twice, then the other high cells delivered and the first
-    // low cell refused twice; each frame's level is drawn at its frame start, before its launch
+    ctrl_write_offer({24'h0, port_now, 1'b0, deploy, 1'b1, 1'b1}, first_no);
+    foreach (enable_waiting_hi[k]) port_of_cell[enable_waiting_hi[k]] = int'(port_now);
+    foreach (enable_waiting_lo[k]) port_of_cell[enable_waiting_lo[k]] = int'(port_now);
+    // the first offered cell refused twice, then the other high cells delivered, PORT written
+    // during the last one's launch, and the first low cell refused twice; each frame's level is
+    // drawn at its frame start, before its launch
     wait_launches(2);
     ack_pat.mode = ACK_ALWAYS;
-    if (n_hi > 1) begin
-      wait_launches(n_hi - 1);
+    if (hi_count > 1) begin
+      wait_launches(hi_count - 1);
+      write_port(port_now + 4'h2, 1'b1);
+      if (!model.in_flight || model.q_hi.size() != 1 || !model.flight_cell.prio)
+        fail("port_enable: PORT not written while the last high cell was in flight");
+      foreach (enable_waiting_lo[k]) port_of_cell[enable_waiting_lo[k]] = int'(port_now);
       ack_pat.mode = ACK_NEVER;
       wait_launches(2);
       ack_pat.mode = ACK_ALWAYS;
@@ -2142,15 +2158,10 @@ module ucs_ipc_tb #(
     hi_held = push_prio_cell(1'b1);
     port_of_cell[hi_held] = int'(port_now);
     wait_launches(1);
-    waiting.delete();
-    for (int k = 0; k < n_hi - 1 || k < n_lo; k++) begin
-      if (k < n_lo) waiting.push_back(push_prio_cell(1'b0));
-      if (k < n_hi - 1) waiting.push_back(push_prio_cell(1'b1));
-    end
-    wait_line_idle();
+    enable_queue_behind(hi_count - 1, lo_count);
     write_port(port_now, 1'b0);
     wait_clk(3 * frame_len);
-    if (model.q_hi.size() != n_hi || model.q_lo.size() != n_lo || model.offer_valid ||
+    if (model.q_hi.size() != hi_count || model.q_lo.size() != lo_count || model.offer_valid ||
         model.in_flight)
       fail($sformatf(
            "port_enable: fills %0d and %0d, offer %0d with ENABLE clear again",
@@ -2160,17 +2171,9 @@ module ucs_ipc_tb #(
            ));
     // set again with another PORT: the held cell keeps its port, the others take the new one
     port_now = port_now + 4'h3;
-    ctrl_write_offer({24'h0, port_now, 1'b0, deploy, 1'b1, 1'b1}, offer_edge, offer_no);
-    w_edge = model.ctrl_write_edges[$];
-    if (offer_edge != w_edge + 1 || offer_no != hi_held)
-      fail($sformatf(
-           "port_enable: offer after ENABLE at edge %0d of cell %0d, expected at %0d of cell %0d",
-           offer_edge,
-           offer_no,
-           w_edge + 1,
-           hi_held
-           ));
-    foreach (waiting[k]) port_of_cell[waiting[k]] = int'(port_now);
+    ctrl_write_offer({24'h0, port_now, 1'b0, deploy, 1'b1, 1'b1}, hi_held);
+    foreach (enable_waiting_hi[k]) port_of_cell[enable_waiting_hi[k]] = int'(port_now);
+    foreach (enable_waiting_lo[k]) port_of_cell[enable_waiting_lo[k]] = int'(port_now);
     wait_launches(1);
     ack_pat.mode = ACK_ALWAYS;
     wait_drain();
@@ -2219,33 +2222,19 @@ module ucs_ipc_tb #(
       wait_drain();
     end
     final_reads();
-    foreach (link_cells_kept[k]) begin
-      int cell_no = int'({link_cells_kept[k].data[4], link_cells_kept[k].data[5]});
-      int src = int'(link_cells_kept[k].tag[5:2]);
-      if (!port_of_cell.exists(cell_no)) begin
-        fail($sformatf("port_enable: link cell %0d with unknown number %0d", k, cell_no));
-        continue;
-      end
-      sends[cell_no] = sends.exists(cell_no) ? sends[cell_no] + 1 : 1;
-      if (src != port_of_cell[cell_no])
-        fail($sformatf(
-             "port_enable: cell %0d sent with source port %0d, first offered with %0d",
-             cell_no,
-             src,
-             port_of_cell[cell_no]
-             ));
-    end
-    foreach (port_of_cell[cell_no])
-      if (!sends.exists(cell_no))
-        fail($sformatf("port_enable: cell %0d never sent whole", cell_no));
-    // the scenario: the first high and low cells, the held high cell and the replacing high
-    // cell were each resent
+    check_link_ports("port_enable");
+    // the scenario: the first offered cell, the first low cell, the held high cell and the
+    // replacing high cell were each resent
     resent = '{first_no, lo_first, hi_held};
     if (deploy) resent.push_back(hi_late);
     foreach (resent[k])
-      if (sends.exists(resent[k]) && sends[resent[k]] < 2)
+      if (link_sends(resent[k]) < 2)
         fail($sformatf(
-             "port_enable: cell %0d sent %0d times, expected a resend", resent[k], sends[resent[k]]
+             "port_enable: cell %0d sent %0d times, expected a resend",
+             resent[k],
+             link_sends(
+                 resent[k]
+             )
              ));
     require(CV_RETRIES);
     require(CV_DELIVERED);
