@@ -199,8 +199,9 @@ independently of the RTL, and never read the RTL for expected values):
   last-miss header, table writes during traffic, both queues full, CLP discard at the threshold
   and either side, nacks to the retry limit, frame too short, cuts, short, long and orphan
   cells, PHY gaps, strict priority with a retried low cell replaced by a high one, `PORT`
-  written while a cell is held, replaced or withdrawn (every send of a cell under the port of
-  its first offer), `QRAM_DATA` reads at the worst port use around cuts (completion by `s + 7`),
+  written while a cell is held, replaced or withdrawn, while a second cell waits to be first
+  offered at the held one's pop, and in the same `CTRL` write that sets `ENABLE` while cells
+  wait (every send of a cell under the port of its first offer), `QRAM_DATA` reads at the worst port use around cuts (completion by `s + 7`),
   `LAUNCH` written just before frame starts one or two edges apart (no offer change while a
   launch is pending), the unassigned rule's boundary headers in both formats, UTOPIA realignment
   by a start flag after a reset, resets of both domains, of each alone (during a transfer,
@@ -546,15 +547,29 @@ Each line: what, and why.
   offered cell rests on delineation's entry spacing (specification, "Prefetch and byte
   schedule"); no test is known to reach that case. The block bench accepts a `QRAM_DATA` read
   anywhere from `s + 4` to `s + 7` (it does not model the port edge by edge), and its
-  cut-and-read runs each use one setup offset. A `PORT` write completing exactly at a selection
-  edge is not aimed at by a test. The system benches run the unassigned-cell rule in the UNI
+  cut-and-read runs each use one setup offset. No test aims a `PORT` write to complete exactly
+  at a cell's first offer, at which the cell keeps the old port (`port_enable` places first
+  offers one edge after such a write). The system benches run the unassigned-cell rule in the UNI
   format only. `a_que_one_user` states an invariant that the grant equations give by
   construction, and `a_que_port_three_of_four` can fire only with `a_que_read_spacing` or
   `a_que_write_spacing`. With one slot per queue (`ipc_one`) the `priority` test fails its own
   delivered count, which assumes room for its bursts, while the design drops cells for a full
   queue as specified and agrees with the model at every edge: that run is listed as a known
   failure (`xfail`); the `back_to_back`, `nack_retry` and `enable` tests make the same
-  assumption and are not run there.
+  assumption and are not run there. The runner takes any failure of an `xfail` run as the
+  known one, so another fault shown only by that run would be hidden.
+- `ucs_ipc` source port: only the block bench's port tests (`port_hold`, `port_corners`,
+  `port_pop`, `port_enable`) change `PORT` while cells are present; the other block runs and
+  the system benches write it once, before traffic, and `port_hold` exercises one queue, the
+  one its seed draws. No bound assertion relates a cell's port to `PORT` at its first offer:
+  the transmitter's checker compares later sends with the offer at the first launch, so a
+  wrong but stable port, a wrong port at the first launch (with `LAUNCH` 4 or more the re-offer
+  at `t0 + 1` comes before it) and a wrong port on a replaced low cell's return are seen by the
+  model's comparison and the tests' tag checks only; a resend wrongly marked `cell_new` with
+  another port would pass every bound check (reasoning, not run). The port-controller system
+  bench does not check the tag's source field; the IPC system bench's own check compares it
+  with the sending port on acknowledged sends only (each controller's model compares every
+  send) and does not check the tag's priority bit.
 - `ucs_ipc` supports a line clock up to `clk` only (its specification, "Clock crossing and
   clock ratio"). Its block bench compares queue RAM window reads only for words the model knows
   were written (the rest are undefined) and checks their completion edge only against the
