@@ -2035,12 +2035,25 @@ module ucs_ipc_tb #(
     require(CV_RETRY_DROPS);
   endtask
 
-  // A CTRL write made while nothing is offered: the first offer after it must come at the edge
-  // after the write's completion, and be of the given cell.
-  task automatic ctrl_write_offer(logic [31:0] value, int expected_no);
+  // Cells pushed behind a held high cell, low and high alternately, until the line is idle.
+  int enable_waiting_hi[$], enable_waiting_lo[$];
+  task automatic enable_queue_behind(int highs, int lows);
+    enable_waiting_hi.delete();
+    enable_waiting_lo.delete();
+    for (int k = 0; k < highs || k < lows; k++) begin
+      if (k < lows) enable_waiting_lo.push_back(push_prio_cell(1'b0));
+      if (k < highs) enable_waiting_hi.push_back(push_prio_cell(1'b1));
+    end
+    wait_line_idle();
+  endtask
+
+  // One CTRL write, made while nothing is offered, that sets ENABLE and PORT: the first offer
+  // after it must come at the edge after the write's completion and be of the given cell, and
+  // the cells waiting behind the held one are first offered under the new port.
+  task automatic enable_with_port(logic [3:0] port, int expected_no);
     longint offer_edge, w_edge;
     int offer_no;
-    apb_start(1'b1, RegCtrl, value);
+    apb_start(1'b1, RegCtrl, {24'h0, port, 1'b0, deploy, 1'b1, 1'b1});
     while (!model.offer_valid) past_negedge();
     offer_edge = model.edge_no;
     offer_no   = queued_cell_number(model.offer_cell);
@@ -2054,18 +2067,9 @@ module ucs_ipc_tb #(
            w_edge + 1,
            expected_no
            ));
-  endtask
-
-  // Cells pushed behind a held high cell, low and high alternately, until the line is idle.
-  int enable_waiting_hi[$], enable_waiting_lo[$];
-  task automatic enable_queue_behind(int highs, int lows);
-    enable_waiting_hi.delete();
-    enable_waiting_lo.delete();
-    for (int k = 0; k < highs || k < lows; k++) begin
-      if (k < lows) enable_waiting_lo.push_back(push_prio_cell(1'b0));
-      if (k < highs) enable_waiting_hi.push_back(push_prio_cell(1'b1));
-    end
-    wait_line_idle();
+    port_now = port;
+    foreach (enable_waiting_hi[k]) port_of_cell[enable_waiting_hi[k]] = int'(port);
+    foreach (enable_waiting_lo[k]) port_of_cell[enable_waiting_lo[k]] = int'(port);
   endtask
 
   // Cells wait in both queues, never offered, while CTRL.ENABLE is clear: they arrived behind a
@@ -2132,10 +2136,7 @@ module ucs_ipc_tb #(
            ));
     end
     // ENABLE set and PORT changed in one write: every waiting cell is first offered after it
-    port_now = port_now + 4'h5;
-    ctrl_write_offer({24'h0, port_now, 1'b0, deploy, 1'b1, 1'b1}, first_no);
-    foreach (enable_waiting_hi[k]) port_of_cell[enable_waiting_hi[k]] = int'(port_now);
-    foreach (enable_waiting_lo[k]) port_of_cell[enable_waiting_lo[k]] = int'(port_now);
+    enable_with_port(port_now + 4'h5, first_no);
     // the first offered cell refused twice, then the other high cells delivered, PORT written
     // during the last one's launch, and the first low cell refused twice; each frame's level is
     // drawn at its frame start, before its launch
@@ -2170,10 +2171,7 @@ module ucs_ipc_tb #(
            model.offer_valid
            ));
     // set again with another PORT: the held cell keeps its port, the others take the new one
-    port_now = port_now + 4'h3;
-    ctrl_write_offer({24'h0, port_now, 1'b0, deploy, 1'b1, 1'b1}, hi_held);
-    foreach (enable_waiting_hi[k]) port_of_cell[enable_waiting_hi[k]] = int'(port_now);
-    foreach (enable_waiting_lo[k]) port_of_cell[enable_waiting_lo[k]] = int'(port_now);
+    enable_with_port(port_now + 4'h3, hi_held);
     wait_launches(1);
     ack_pat.mode = ACK_ALWAYS;
     wait_drain();
@@ -2227,15 +2225,11 @@ module ucs_ipc_tb #(
     // replacing high cell were each resent
     resent = '{first_no, lo_first, hi_held};
     if (deploy) resent.push_back(hi_late);
-    foreach (resent[k])
-      if (link_sends(resent[k]) < 2)
-        fail($sformatf(
-             "port_enable: cell %0d sent %0d times, expected a resend",
-             resent[k],
-             link_sends(
-                 resent[k]
-             )
-             ));
+    foreach (resent[k]) begin
+      int sends = link_sends(resent[k]);
+      if (sends < 2)
+        fail($sformatf("port_enable: cell %0d sent %0d times, not resent", resent[k], sends));
+    end
     require(CV_RETRIES);
     require(CV_DELIVERED);
     if (deploy) require(CV_REPLACEMENT);
