@@ -2035,9 +2035,15 @@ module ucs_ipc_tb #(
     require(CV_RETRY_DROPS);
   endtask
 
-  // Cells pushed behind a held high cell, low and high alternately, until the line is idle.
-  int enable_waiting_hi[$], enable_waiting_lo[$];
-  task automatic enable_queue_behind(int highs, int lows);
+  // A high cell refused (every acknowledgement negative from here) and held, with cells pushed
+  // behind it, low and high alternately, until the line is idle.
+  int enable_held_no, enable_waiting_hi[$], enable_waiting_lo[$];
+  task automatic enable_hold_and_queue(int highs, int lows);
+    ack_pat.mode = ACK_NEVER;
+    ack_level = 0;
+    enable_held_no = push_prio_cell(1'b1);
+    port_of_cell[enable_held_no] = int'(port_now);
+    wait_launches(1);
     enable_waiting_hi.delete();
     enable_waiting_lo.delete();
     for (int k = 0; k < highs || k < lows; k++) begin
@@ -2087,19 +2093,14 @@ module ucs_ipc_tb #(
   // cell's expected port from the PORT written before the first offer that its own checks place.
   task automatic t_port_enable();
     int hi_count = HI_SLOTS < 3 ? HI_SLOTS : 3, lo_count = LO_SLOTS < 3 ? LO_SLOTS : 3;
-    int hi_lead, lo_first, first_no, hi_held, lo_held = -1, hi_late = -1, delivered;
+    int lo_first, first_no, hi_held, lo_held = -1, hi_late = -1, delivered;
     int resent[$];
     longint w_edge, ta, commit_edge = -1;
     keep_link_cells = 1;
     port_now = 4'(seed % 16);
     // a high cell refused while the other cells arrive behind it (no low head is offered while
     // the high queue holds a cell)
-    ack_pat.mode = ACK_NEVER;
-    ack_level = 0;
-    hi_lead = push_prio_cell(1'b1);
-    port_of_cell[hi_lead] = int'(port_now);
-    wait_launches(1);
-    enable_queue_behind(hi_count - 1, lo_count);
+    enable_hold_and_queue(hi_count - 1, lo_count);
     lo_first = enable_waiting_lo[0];
     first_no = hi_count > 1 ? enable_waiting_hi[0] : lo_first;
     if (model.q_hi.size() != hi_count || model.q_lo.size() != lo_count)
@@ -2154,12 +2155,8 @@ module ucs_ipc_tb #(
     end
     wait_drain();
     // ENABLE cleared while a high cell is held, the cells behind it queued
-    ack_pat.mode = ACK_NEVER;
-    ack_level = 0;
-    hi_held = push_prio_cell(1'b1);
-    port_of_cell[hi_held] = int'(port_now);
-    wait_launches(1);
-    enable_queue_behind(hi_count - 1, lo_count);
+    enable_hold_and_queue(hi_count - 1, lo_count);
+    hi_held = enable_held_no;
     write_port(port_now, 1'b0);
     wait_clk(3 * frame_len);
     if (model.q_hi.size() != hi_count || model.q_lo.size() != lo_count || model.offer_valid ||
