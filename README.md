@@ -201,19 +201,19 @@ independently of the RTL, and never read the RTL for expected values):
   cells, PHY gaps, strict priority with a retried low cell replaced by a high one, `PORT`
   written while a cell is held, replaced or withdrawn, while a second cell waits to be first
   offered at the held one's pop, and in the same `CTRL` write that sets `ENABLE` while cells
-  wait (every send of a cell under the port of its first offer), `QRAM_DATA` reads at the worst port use around cuts (completion by `s + 7`),
-  `LAUNCH` written just before frame starts one or two edges apart (no offer change while a
-  launch is pending), the unassigned rule's boundary headers in both formats, UTOPIA realignment
-  by a start flag after a reset, resets of both domains, of each alone (during a transfer,
-  between cells, with cells queued, during retries, across the window in which a cell may be
-  kept or abandoned) and of both in either order with any overlap, compared exactly through the
-  reset with the bound checkers on, every counter taken to saturation from a deposit, `line_clk`
-  at 50, 100, 490 and 500 MHz with random phase, random traffic. The system bench puts four
-  controllers in front of an original element and sixteen in front of the fabric, each scored by
-  its own model with the real acknowledgements: every cell delivered exactly once at its
-  connection's port, translated, in order per connection, or dropped at the retry limit; with
-  `+unlooked_pct`, unassigned, idle and VPI 0 / VCI 0 cells counted as the specification's rule
-  says.
+  wait (every send of a cell under the port of its first offer), `QRAM_DATA` reads at the worst
+  port use around cuts (completion by `s + 7`), `LAUNCH` written just before frame starts one or
+  two edges apart (no offer change while a launch is pending), the unassigned rule's boundary
+  headers in both formats, UTOPIA realignment by a start flag after a reset, resets of both
+  domains, of each alone (during a transfer, between cells, with cells queued, during retries,
+  across the window in which a cell may be kept or abandoned) and of both in either order with
+  any overlap, compared exactly through the reset with the bound checkers on, every counter
+  taken to saturation from a deposit, `line_clk` at 50, 100, 490 and 500 MHz with random phase,
+  random traffic. The system bench puts four controllers in front of an original element and
+  sixteen in front of the fabric, each scored by its own model with the real acknowledgements:
+  every cell delivered exactly once at its connection's port, translated, in order per
+  connection, or dropped at the retry limit; with `+unlooked_pct`, unassigned, idle and VPI 0 /
+  VCI 0 cells counted as the specification's rule says.
 - `ucs_opc` (`tests/cases/opc.list`): a model checks `ack_from_output`, `irq` and `pready` at
   every edge, every APB read, and the cells on UTOPIA in acceptance order with an independently
   computed HEC, the latency from commit to the first octet and back-to-back cells at their
@@ -549,8 +549,8 @@ Each line: what, and why.
   anywhere from `s + 4` to `s + 7` (it does not model the port edge by edge), and its
   cut-and-read runs each use one setup offset. No test aims a `PORT` write to complete exactly
   at a cell's first offer, at which the cell keeps the old port (`port_enable` places first
-  offers one edge after such a write). The system benches run the unassigned-cell rule in the UNI
-  format only. `a_que_one_user` states an invariant that the grant equations give by
+  offers one edge after such a write). The system benches run the unassigned-cell rule in the
+  UNI format only. `a_que_one_user` states an invariant that the grant equations give by
   construction, and `a_que_port_three_of_four` can fire only with `a_que_read_spacing` or
   `a_que_write_spacing`. With one slot per queue (`ipc_one`) the `priority` test fails its own
   delivered count, which assumes room for its bursts, while the design drops cells for a full
