@@ -274,14 +274,14 @@ named target printed; the release rows were measured on the released RTL, which 
 changed since (`make pnr` in an earlier run; `make test`, `formal`, `coverage` and `mutants`
 passed again in the CI run below). The CI line is `.ci/run` on a clean clone with an empty
 HOME, at the commit before the one that wrote these figures (which changed only this file),
-on a machine with nothing else running; the test counts of the companion rows and their
-totals were read from an earlier run's results and not recounted from this one (the benches
-changed since print the same logs, run by run). The machine is shared, so wall-clock times
-are indicative only.
+on a machine with nothing else running. The `ucs_ipc` row's counts were read from that run's
+results; the other companion rows' counts come from the CI run before it, and their RTL and
+benches have not changed since. The machine is shared, so wall-clock times are indicative
+only.
 
 | figure | value | target | measured by |
 |---|---|---|---|
-| CI, all six targets | 1,115 passed, 0 failed, and 1 known failure listed and not counted, 20.6 minutes (1,234 s) on 8 cores, empty HOME, minutes from its start: lint and elab done at 0.4, then formal beside the simulations (done at 14.3), test done at 16.0, coverage at 17.8, mutants at 20.5; build folder 1.3 GB at the end | under 30 minutes on 8 cores (the requirements' half hour) | `.ci/run` |
+| CI, all six targets | 1,126 passed, 0 failed, and 1 known failure listed and not counted, 22.3 minutes (1,337 s) on 8 cores, empty HOME, minutes from its start: lint and elab done at 0.6, then formal beside the simulations (done at 15.2), test done at 18.0, coverage at 19.6, mutants at 22.3; build folder 1.3 GB at the end | under 30 minutes on 8 cores (the requirements' half hour) | `.ci/run` |
 | pin mismatches against the reference model, every cycle, all element configurations and the fabric | 0 | 0 | `make test` |
 | fairness: wins per input over 4,000 frames, four equal-priority inputs on one output (every output, every configuration) | 1,000 each (24 runs) | 1,000 each | `make test` (`fairness` runs) |
 | fairness: longest wait | 3 frames | at most 3 | `make test` |
@@ -321,7 +321,7 @@ Companion blocks:
 | asynchronous FIFO proofs (DEPTH 2 and 4, 2 and 3 synchronizer stages) and covers | proved (abc pdr), 3 of 3 prove tasks; 2 of 2 cover tasks reached | all proved | `make formal` |
 | `ucs_lnk_tx`: mismatches against the model; cells on the link against an independent image with a bit-serial CRC; in front of an element, "delivered" exactly when the cell left on its routed output | 0; 0 wrong cells; 0 disagreements (87 runs, 7 deliberate test bugs caught) | 0 | `make test-lnk` |
 | `ucs_lnk_rx`: mismatches against the model and the frame-level judge; end to end through an element and the fabric, cells delivered but not received, received but not delivered, stray bytes, CRC errors | 0, 0; 0, 0, 0, 0 (59 runs, 5 deliberate test bugs caught) | 0 | `make test-lnk` |
-| `ucs_ipc`: mismatches against the model on every link byte, UTOPIA enable, `irq` and APB response; system runs: cells lost without a named drop, duplicated, misrouted or out of order | 0 over 8.4 million clk edges, 19,389 cells into single controllers (one run is a listed known failure of its test's own delivered count, with no mismatch against the model); 0, 0, 0, 0 for 7,800 cells through the element and the fabric (124 runs, 9 deliberate test bugs caught) | 0 | `make test-ipc` |
+| `ucs_ipc`: mismatches against the model on every link byte, UTOPIA enable, `irq` and APB response; system runs: cells lost without a named drop, duplicated, misrouted or out of order | 0 over 8.4 million clk edges, 19,469 cells into single controllers (one run is a listed known failure of its test's own delivered count, with no mismatch against the model); 0, 0, 0, 0 for 7,800 cells through the element and the fabric (135 runs, 10 deliberate test bugs caught) | 0 | `make test-ipc` |
 | `ucs_opc`: mismatches against the model (level, `irq`, `pready`, reads, UTOPIA cells with an independent HEC, latencies); accepted cells lost other than where a reset loses them as specified | 0 over 2.0 million edges, 6,911 cells on UTOPIA; 0 (73 runs, 5 deliberate test bugs caught) | 0 | `make test-opc` |
 | `ucs_tgen`: mismatches against the model, every link byte, `pready`, `irq` and read at every edge | 0 (53 runs, 4 deliberate test bugs caught) | 0 | `make test-tgen` |
 | `ucs_tchk`: mismatches against the model and the injector's judge; injected faults reported as another class or not at all | 0; 0 (45 runs, 4 deliberate test bugs caught) | 0 | `make test-tchk` |
