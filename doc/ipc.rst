@@ -1285,20 +1285,25 @@ byte of the fabric cell, the results.
 19. Checks
 ==========
 
-``ucs_ipc`` is a lint and elaboration top of ``tests/cases/ipc.configs`` (``make
-lint.verilator.top.ucs_ipc lint.slang.top.ucs_ipc elab.top.ucs_ipc``); Verible's format check
-covers its files. Synthesis and floorplan with the stock flow: ``make synth-ipc``
-(``flow/ipc/``), run once at the default parameters with the crossing resets of section 14:
-9,153 cells (2,511 um2 with the three RAM macros), worst setup slack +460.7 ps on ``clk`` and
-+1,815.5 ps on ``line_clk`` at the slow corner, +711.1 ps and +1,917.8 ps at the fast corner, timed
-on the floorplan (no wires, before clock tree synthesis and hold repair; the resets are not
-timed before placement, so the false paths of section 14.5 were not exercised). Layout (``make pnr``) has not been run for this
-block. The block's reference model and benches are written from this specification alone: the
-block bench (``tests/cases/ipc.list``, ``make
-test-ipc``) compares the line-side enable at every line edge and the link, ``irq`` and every
-APB response at every clk edge with the model, at three parameter sets and four clock
-ratios; the system bench (``tests/cases/ipc_sys.list``) puts controllers in front of an
-element and of the 16x16 fabric and checks every cell end to end.
+``ucs_ipc`` is a lint and elaboration top of ``tests/cases/ipc.configs`` at its default
+parameters (``make lint.verilator.top.ucs_ipc lint.slang.top.ucs_ipc elab.top.ucs_ipc``);
+Verible's format check covers its files.
+
+Synthesis and floorplan with the stock flow: ``make synth-ipc`` (``flow/ipc/``), at the
+default parameters with the crossing resets of section 14 and three ``fakeram7_256x32``
+macros, printed 9,087 cells; worst setup slack on ``clk`` +500.1 ps (WC) and +732.4 ps (BC),
+on ``line_clk`` +1,800.5 and +1,910.6 ps; worst hold slack on ``clk`` +47.3 ps (WC) and
+-2.3 ps (BC, into a RAM macro), on ``line_clk`` +67.2 and +28.7 ps. The paths are timed on the
+floorplan (no wires, before clock tree synthesis and hold repair); the resets are not timed
+before placement, so the false paths of section 14.5 were not exercised. No layout has been
+run for this block: ``make pnr`` lays out the element and the fabric only.
+
+The block's reference model and benches are written from this specification alone: the block
+bench (``tests/cases/ipc.list``, ``make test-ipc``) compares the line-side enable at every
+line edge and the link, ``irq`` and every APB response (read data wherever this specification
+defines it) at every clk edge with the model, at four parameter sets and four clock ratios;
+the system bench (``tests/cases/ipc_sys.list``) puts controllers in front of an element and of
+the 16x16 fabric and checks every cell end to end.
 
 20. Assumptions
 ===============
