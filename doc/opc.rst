@@ -875,20 +875,29 @@ saturation; the RAM's read data is registered before any logic.
 
 .. table:: What is checked, and by which make target
 
-   =========================================================== ===============================
-   check                                                       target
-   =========================================================== ===============================
-   Verilator -Wall, slang, Verible format                      ``make lint``
-   no latch, loop, undriven or multiply driven net             ``make elab``
-   every UTOPIA cell, register read and ``ack_from_output``    ``make test`` (the OPC's lists,
-   equals the reference model; no accepted cell lost; a cell   written from this document
-   accepted in every frame while the queue has room            alone, independently of the RTL)
-   bound checkers: UTOPIA protocol, queue occupancy and        in every OPC bench, including
-   promises, RAM port, FIFO, receiver, APB protocol, the       runs that reset one domain
-   internal resets                                             alone
-   500 MHz on ``clk`` and 100 MHz on ``line_clk``, ASAP7 slow  ``make synth-opc``
-   corner, with the RAM macro
-   =========================================================== ===============================
+   +------------------------------------------------------------+----------------------------------+
+   | check                                                      | target                           |
+   +============================================================+==================================+
+   | Verilator -Wall, slang, Verible format                     | ``make lint``                    |
+   +------------------------------------------------------------+----------------------------------+
+   | no latch, loop, undriven or multiply driven net            | ``make elab``                    |
+   +------------------------------------------------------------+----------------------------------+
+   | every UTOPIA cell, register read and ``ack_from_output``   | ``make test`` (the OPC's list,   |
+   | equals the reference model; no accepted cell lost other    | written from this document       |
+   | than where a reset loses it (sections 9.1 to 9.3); a cell  | alone, independently of the RTL) |
+   | accepted in every frame while the queue has room           |                                  |
+   +------------------------------------------------------------+----------------------------------+
+   | bound checkers: UTOPIA protocol, queue occupancy and       | in every OPC bench, including    |
+   | promises, RAM port, FIFO, receiver, APB protocol, the      | runs that reset one domain       |
+   | internal resets                                            | alone, except ``opc_nochk``,     |
+   |                                                            | which runs three deliberate      |
+   |                                                            | test bugs without them so that   |
+   |                                                            | the model and the bench's        |
+   |                                                            | scoreboards must catch each      |
+   +------------------------------------------------------------+----------------------------------+
+   | 500 MHz on ``clk`` and 100 MHz on ``line_clk``, ASAP7 slow | ``make synth-opc``               |
+   | corner, with the RAM macro                                 |                                  |
+   +------------------------------------------------------------+----------------------------------+
 
 ``make synth-opc`` (synthesis and floorplan, no wire parasitics, default ``QUEUE_SLOTS``,
 one ``fakeram7_256x32`` macro) printed 3,852 cells; worst setup slack on ``clk`` +395.5 ps
@@ -913,7 +922,9 @@ macro's write data, before clock tree synthesis and hold repair), on ``line_clk`
                             ``FILL`` equal to commits minus frees; reads only of stored cells;
                             word index at most 12; ``HWM >= FILL``; the HEC ready when packed;
                             no FIFO write while full; 14 FIFO words per cell with ``SOC`` and
-                            ``LAST`` as section 5.3
+                            ``LAST`` as section 5.3, the first word after ``xrst_clk_n`` a
+                            ``SOC`` word; the reader idle and the FIFO not written while
+                            ``xrst_clk_n`` is low
    ``ucs_opc_utx_chk``      53 octets with ``utx_enb_n`` low per cell, ``utx_soc`` exactly with
                             octet 1, no pause inside a cell, a start only after TxClav high two
                             edges before ``utx_soc``, idle bus values, the FIFO never empty
@@ -923,9 +934,7 @@ macro's write data, before clock tree synthesis and hold repair), on ``line_clk`
    ``ucs_opc_xrst_chk``     the internal resets of section 6.1: ``xrst_clk_n`` low with
                             ``rst_n`` and from ``C1 + S`` after ``line_rst_n`` falls,
                             ``xrst_line_n`` low with either, ``utx_crst_n`` low with ``rst_n``;
-                            the releases no earlier than the table says; the reader idle and
-                            the FIFO not written while ``xrst_clk_n`` is low, and the first
-                            FIFO word after it a ``SOC`` word
+                            the releases no earlier than the table says
    ``ucs_lnk_rx_chk``       the receiver (fabric link specification, section 8)
    library checkers         the FIFO, the synchronizer, the RAM wrapper, the CRC step
    ``ucs_apb_chk``          the APB3 protocol on the top's slave port
