@@ -741,9 +741,10 @@ Counter saturation, the frozen latency statistics and the frame number and flows
 their wrap, out of reach by counting, are checked by depositing the counters, ``FRAME_NUM``
 and the flow store just below their limits (``make test-tchk``: the ``saturate`` and
 ``wrap`` tests, and a deliberate test bug on a copy of the RTL with ``FRAME_COUNT``
-wrapping, which they catch). ``ucs_tck_vfy_chk`` keeps its own shadow of the flow store,
-which a deposit cannot reach, so it is paused for the ``wrap`` runs; the model and the
-bench's injector judge check every cell there.
+wrapping, which the ``saturate`` test catches; it is not run under ``wrap``).
+``ucs_tck_vfy_chk`` keeps its own shadow of the flow store, which a deposit cannot reach, so
+it is paused for the ``wrap`` runs; the model and the bench's injector judge check every
+cell there.
 
 14. Assumptions
 ===============
